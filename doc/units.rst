@@ -1,0 +1,801 @@
+Unit boundaries
+===============
+
+This note fixes the ports between the units of ``lmf_top``. Every unit has one top module named in the
+table below, and every signal that crosses a unit boundary is listed here. Widths in capitals are the
+macros of ``rtl/include/lmf_defs.vh`` without their ``LMF_`` prefix. ``LANES`` and ``PAGES`` are
+parameters of ``lmf_top`` passed down unchanged. All ports are synchronous to ``clk`` and every unit
+takes ``clk`` and ``rst_n``. Control outputs are registered or come from registered state plus at most
+one level of decode, so a unit can be timed on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - top module
+     - parameters
+   * - host interface
+     - ``lmf_host_top``
+     - none
+   * - context manager
+     - ``lmf_ctx_top``
+     - none
+   * - command expander
+     - ``lmf_cmd_top``
+     - none
+   * - dependency scoreboard and issue
+     - ``lmf_sb_top``
+     - none
+   * - polynomial memory manager
+     - ``lmf_mmu_top``
+     - ``PAGES``
+   * - banked scratchpad
+     - ``lmf_spm_top``
+     - ``LANES``, ``PAGES``
+   * - data DMA
+     - ``lmf_dma_top``
+     - ``LANES``
+   * - key and twiddle streamer
+     - ``lmf_key_top``
+     - ``LANES``
+   * - modular arithmetic unit
+     - ``lmf_mau_top``
+     - ``LANES``
+   * - NTT unit
+     - ``lmf_ntt_top``
+     - ``LANES``
+   * - permutation unit
+     - ``lmf_perm_top``
+     - ``LANES``
+   * - scaling and decomposition unit
+     - ``lmf_scale_top``
+     - ``LANES``
+   * - reliability unit
+     - ``lmf_rel_top``
+     - none
+
+Handshakes
+----------
+
+A ``valid``/``ready`` pair transfers in every cycle in which both are high. ``valid`` must not depend
+combinationally on ``ready``, and a payload is held stable while ``valid`` is high and ``ready`` is low.
+A port with ``valid`` and no ``ready`` is a pulse that the receiver must always take. Every handshake in
+this note has a bound checker in ``dv/sva`` that asserts these rules.
+
+Micro-operation flow
+--------------------
+
+The expander dispatches micro-operations to the scoreboard in program order per context. The scoreboard
+binds every operand at dispatch (in program order, so a reader always names the version written by the
+youngest older writer of its handle), then issues ready entries to the execution units out of order.
+
+Binding at dispatch replaces the write-after-read wait of the plan. A reader holds a reference to its
+source version from dispatch, so a younger writer, which always writes a new version into fresh pages, can
+never take a version away from it. The scoreboard still orders writers of one handle (write after write)
+so that handles move to their new versions in program order.
+
+Dispatch (``lmf_cmd_top`` to ``lmf_sb_top``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``disp_valid``
+     - cmd to sb
+     - 1
+     - a micro-operation is offered
+   * - ``disp_ready``
+     - sb to cmd
+     - 1
+     - the scoreboard takes it
+   * - ``disp_uop``
+     - cmd to sb
+     - ``UOP_W``
+     - the micro-operation (fields below)
+   * - ``sb_ctx_credit``
+     - sb to cmd
+     - ``CTXS``
+     - bit c is high while context c holds fewer than ``CTX_CREDIT`` window entries
+
+Micro-operation fields (``LMF_UOP_*`` macros)
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``CTX``
+     - 4
+     - owning context
+   * - ``OP``
+     - 8
+     - opcode, unit kind in bits 7 to 4
+   * - ``CNT``
+     - 3
+     - number of limbs in each operand run, minus one
+   * - ``LOGN``
+     - 5
+     - log2 of the degree, 10 to 16
+   * - ``DST``, ``SRC0``, ``SRC1``, ``SRC2``
+     - 8 each
+     - first handle of each operand run
+   * - ``PIDX``
+     - 4
+     - prime index in the context's parameter set
+   * - ``Q``
+     - 32
+     - the prime
+   * - ``QINV``
+     - 32
+     - -q^-1 mod 2^32
+   * - ``MU``
+     - 64
+     - floor(2^64 / q)
+   * - ``CNST``
+     - 32
+     - constant operand in Montgomery form (scalar, base-conversion constant, N^-1)
+   * - ``IMM``
+     - 32
+     - immediate (automorphism exponent, monomial exponent, sample index, multiplier, decomposition
+       base and levels)
+   * - ``ADDR``
+     - 48
+     - host byte address (LOAD, STORE, KEY_LOAD, twiddle table of NTT operations)
+   * - ``STRIDE``
+     - 32
+     - host byte distance between limbs of a run
+
+Operands of each opcode. Every operand is a run of ``CNT+1`` consecutive handles unless the table says
+one. A page count is ``2^LOGN / (4*LANES)`` pages per limb at the configured lane count (one page at full
+size and N = 1,024). The reservation charge of a writer is its destination pages plus its scratch pages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcodes
+     - reads
+     - writes
+     - scratch
+   * - ``ADD``, ``SUB``, ``MUL``
+     - ``SRC0``, ``SRC1``
+     - ``DST``
+     - none
+   * - ``NEG``, ``SMUL``, ``COPY``, ``SADD``
+     - ``SRC0``
+     - ``DST``
+     - none
+   * - ``MAC``
+     - ``SRC0``, ``SRC1``, ``SRC2``
+     - ``DST``
+     - none
+   * - ``BCONV``
+     - ``SRC0`` (one handle, of prime ``IMM[3:0]``), ``SRC2`` (one handle)
+     - ``DST`` (one handle)
+     - none
+   * - ``NTT_FWD``, ``NTT_INV``
+     - ``SRC0``
+     - ``DST``
+     - one limb per destination limb
+   * - ``AUTO_EVAL``, ``AUTO_COEF``, ``MONO``, ``MONO_SUB``
+     - ``SRC0``
+     - ``DST``
+     - none
+   * - ``EXTRACT``
+     - ``SRC0`` (one handle)
+     - ``DST`` (one handle)
+     - none
+   * - ``DECOMP``
+     - ``SRC0`` (one handle)
+     - ``DST``, a run of ``CNT+1`` digit limbs (``CNT+1`` is the number of levels)
+     - none
+   * - ``RDIV``
+     - ``SRC0``
+     - ``DST``
+     - none
+   * - ``QREM``
+     - ``SRC0`` (one handle)
+     - ``DST`` and ``DST+1`` (``CNT`` is 1)
+     - none
+   * - ``LOAD``, ``KEY_LOAD``
+     - none
+     - ``DST``
+     - none
+   * - ``STORE``
+     - ``SRC0``
+     - none
+     - none
+   * - ``FREE``
+     - none
+     - ``DST`` (unmapped at retire)
+     - none
+   * - ``FENCE``, ``JOB_END``, ``NOP``
+     - none
+     - none
+     - none
+
+A source must be mapped, and its degree must equal ``LOGN``. Its prime index must equal ``PIDX``, except
+the ``SRC0`` of ``BCONV``, whose prime index is ``IMM[3:0]``. A violation is reported by ``bind_err`` and
+faults the context with ``FAULT_PARAM`` (or ``FAULT_HANDLE`` for an unmapped source). A destination takes
+the degree and prime index of the micro-operation.
+
+Issue (``lmf_sb_top`` to each execution unit). The scoreboard has one issue port per unit kind:
+``mau``, ``ntt``, ``perm``, ``scale``, ``dma`` and ``key``. Port names below are prefixed with the kind
+(for example ``mau_iss_valid``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``iss_valid``
+     - sb to unit
+     - 1
+     - a micro-operation is issued
+   * - ``iss_ready``
+     - unit to sb
+     - 1
+     - the unit takes it (the NTT unit takes one queued operation behind the running one)
+   * - ``iss_uop``
+     - sb to unit
+     - ``UOP_W``
+     - the micro-operation
+   * - ``iss_tag``
+     - sb to unit
+     - ``TAG_W``
+     - window slot, used in translation requests and in the completion
+   * - ``iss_retry``
+     - sb to unit
+     - 1
+     - this is the single reissue after a retryable failure
+   * - ``cpl_valid``
+     - unit to sb
+     - 1
+     - pulse, an issued operation has finished
+   * - ``cpl_tag``
+     - unit to sb
+     - ``TAG_W``
+     - its window slot
+   * - ``cpl_status``
+     - unit to sb
+     - ``STATUS_W``
+     - ``ST_CLEAN``, ``ST_RESIDUE``, ``ST_UNCORR``, ``ST_BUSERR``, ``ST_ABORTED`` or ``ST_ADDR``
+
+``ST_RESIDUE`` is the retryable status. A unit reports it for a residue check failure, a write-port
+recheck failure, and an uncorrectable word in a streamer buffer. The first one makes the scoreboard
+reissue the entry to the same unit kind with ``iss_retry`` high, keeping its slot, hazard position and
+every binding. A second one, and every other status except ``ST_CLEAN``, retires the entry and faults the
+context.
+
+Binding, retire and reservation (``lmf_sb_top`` and ``lmf_mmu_top``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``bind_valid``
+     - sb to mmu
+     - 1
+     - bind the operands of a newly dispatched entry
+   * - ``bind_ready``
+     - mmu to sb
+     - 1
+     - the binding is accepted (a run of limbs may hold ``ready`` low for several cycles)
+   * - ``bind_tag``
+     - sb to mmu
+     - ``TAG_W``
+     - the entry's slot
+   * - ``bind_uop``
+     - sb to mmu
+     - ``UOP_W``
+     - the micro-operation
+   * - ``bind_err``
+     - mmu to sb
+     - 1
+     - pulse one cycle after the transfer: a source handle has no version or a degree or prime
+       mismatch, so the entry retires with a fault and binds nothing
+   * - ``rsv_req_valid``
+     - sb to mmu
+     - 1
+     - ask to charge a writer's destination and scratch pages to its context
+   * - ``rsv_req_ready``
+     - mmu to sb
+     - 1
+     - request taken
+   * - ``rsv_req_tag``
+     - sb to mmu
+     - ``TAG_W``
+     - the writer's slot
+   * - ``rsv_rsp_valid``
+     - mmu to sb
+     - 1
+     - pulse, the answer for the oldest open request
+   * - ``rsv_rsp_fit``
+     - mmu to sb
+     - 1
+     - the pages were charged and the writer may issue; low means it does not fit now
+   * - ``ret_valid``
+     - sb to mmu
+     - 1
+     - pulse, an entry retired
+   * - ``ret_tag``
+     - sb to mmu
+     - ``TAG_W``
+     - its slot
+   * - ``ret_commit``
+     - sb to mmu
+     - 1
+     - clean retire: every destination handle moves to its new version and the version's pages get the
+       committed bit; low discards the new versions
+
+At ``ret_valid`` the memory manager drops every reference that the entry held (sources, scratch and the
+in-flight reference of each destination). FREE is bound like a writer whose new version is "no
+version", so its clean retire unmaps the handle. JOB_END and FENCE bind nothing.
+
+Translation (each execution unit and ``lmf_mmu_top``). Port ``XLT_P_*`` of the memory manager serves
+one unit. The unit keeps the returned block as its TLB entry for that stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``xlt_req_valid``
+     - unit to mmu
+     - 1
+     - translation request
+   * - ``xlt_req_ready``
+     - mmu to unit
+     - 1
+     - request taken
+   * - ``xlt_req_tag``
+     - unit to mmu
+     - ``TAG_W``
+     - window slot of the operation
+   * - ``xlt_req_opnd``
+     - unit to mmu
+     - ``OPND_W``
+     - ``OPND_SRC0``, ``OPND_SRC1``, ``OPND_SRC2``, ``OPND_DST`` or ``OPND_SCRATCH``
+   * - ``xlt_req_limb``
+     - unit to mmu
+     - ``CNT_W``
+     - limb within the operand run
+   * - ``xlt_req_block``
+     - unit to mmu
+     - ``BLOCK_IDX_W``
+     - page-list block within the limb (page index divided by 8); at full size only 0 to 7 occur
+   * - ``xlt_rsp_valid``
+     - mmu to unit
+     - 1
+     - pulse, answer to the oldest open request of this port
+   * - ``xlt_rsp_pages``
+     - mmu to unit
+     - 8 x ``PAGE_W``
+     - page numbers of the block, page 0 in the low bits; unused entries of a short limb are zero
+   * - ``xlt_rsp_err``
+     - mmu to unit
+     - 1
+     - the request named no bound version, or a control-table double error
+
+A request for a destination or scratch block allocates the block's pages on its first translation and
+returns the same pages on every later one, including those of a reissue. Allocation never waits, because
+the writer's pages were charged to its context's reservation before it issued.
+
+Scratchpad access
+-----------------
+
+The scratchpad has ``SPM_PORTS`` request ports, numbered by ``SPM_P_*``. Each port carries a flat vector
+per field, port p in bits ``[p*W +: W]``. A row address is a page number and a bank, and the bank of row
+j of a limb is ``j mod 4``. A request is accepted when its bank grants it. Read data comes back exactly
+``SPM_RD_LATENCY`` cycles after the accepting cycle, with no backpressure, so a requester asks only when it
+has room for the data (its credit). The write-port check result comes back ``SPM_WR_LATENCY`` cycles after
+the accepting cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width per port
+     - meaning
+   * - ``spm_req_valid``
+     - unit to spm
+     - 1
+     - request
+   * - ``spm_req_ready``
+     - spm to unit
+     - 1
+     - granted this cycle
+   * - ``spm_req_write``
+     - unit to spm
+     - 1
+     - write (fixed per port: the ``_WR`` ports write, the ``_RD`` ports read)
+   * - ``spm_req_bank``
+     - unit to spm
+     - ``BANK_W``
+     - bank
+   * - ``spm_req_page``
+     - unit to spm
+     - ``PAGE_W``
+     - page, common to every lane
+   * - ``spm_req_wen``
+     - unit to spm
+     - ``LANES``
+     - per-lane write enable
+   * - ``spm_req_wdata``
+     - unit to spm
+     - ``LANES`` x 40
+     - per lane: data in bits 31 to 0, residue in 38 to 32, poison in 39
+   * - ``spm_rsp_valid``
+     - spm to unit
+     - 1
+     - pulse, read data of the request accepted ``SPM_RD_LATENCY`` cycles ago
+   * - ``spm_rsp_rdata``
+     - spm to unit
+     - ``LANES`` x 40
+     - corrected data, its residue formed in the decoder's cycle, poison set for an uncorrectable word
+   * - ``spm_wr_err``
+     - spm to unit
+     - 1
+     - pulse, a lane's data did not match its carried residue, so the write was done but the operation
+       must report ``ST_RESIDUE``
+
+The permutation unit's write port also has ``perm_wr_lane_page`` (``LANES`` x ``PAGE_W``), one page per
+lane within the requested bank, used instead of ``spm_req_page`` for that port.
+
+A word written with its poison bit set is stored as poison (the codeword with all seven check bits
+inverted). A word read as poison comes back with its poison bit set, and every unit passes poison from a
+source lane to the result lane it feeds.
+
+Other scratchpad signals
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``spm_init_done``
+     - spm to host, ctx
+     - 1
+     - every word has been zeroed since reset; requests wait until then
+   * - ``spm_evt_corrected``
+     - spm to rel
+     - 1
+     - pulse per cycle in which at least one single error was corrected on a read
+   * - ``scrub_err_valid``
+     - spm to rel
+     - 1
+     - pulse, the patrol scrubber found an uncorrectable word
+   * - ``scrub_err_page``
+     - spm to rel
+     - ``PAGE_W``
+     - its page
+
+Streamer ports
+--------------
+
+Twiddle service (``lmf_ntt_top`` and ``lmf_key_top``). Tables are described in the NTT section of the
+interface specification. A request names a table, and the streamer answers with the slot that will hold
+it, filling the slot if its tag does not match.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``tw_req_valid``, ``tw_req_ready``
+     - ntt to key, key to ntt
+     - 1
+     - table request
+   * - ``tw_req_ctx``
+     - ntt to key
+     - ``CTX_W``
+     - context of the operation, which the slot is bound to
+   * - ``tw_req_addr``
+     - ntt to key
+     - ``ADDR_W``
+     - host address of the table
+   * - ``tw_req_beats``
+     - ntt to key
+     - 8
+     - table length in 64-byte beats, at most 192
+   * - ``tw_req_q``
+     - ntt to key
+     - 32
+     - prime, part of the tag
+   * - ``tw_req_logn``
+     - ntt to key
+     - ``LOGN_W``
+     - degree, part of the tag
+   * - ``tw_rsp_valid``
+     - key to ntt
+     - 1
+     - pulse, the slot for the oldest open request
+   * - ``tw_rsp_slot``
+     - key to ntt
+     - 1
+     - slot number
+   * - ``tw_slot_ready``
+     - key to ntt
+     - 2
+     - level, the slot holds a clean complete fill
+   * - ``tw_slot_err``
+     - key to ntt
+     - 2
+     - level until the slot's next request, the fill ended with an error response
+   * - ``tw_rd_valid``
+     - ntt to key
+     - 1
+     - read one beat of a slot
+   * - ``tw_rd_slot``, ``tw_rd_beat``
+     - ntt to key
+     - 1, 8
+     - slot and beat
+   * - ``tw_rd_data``
+     - key to ntt
+     - 512
+     - corrected beat, two cycles after ``tw_rd_valid``
+   * - ``tw_rd_uncorr``
+     - key to ntt
+     - 1
+     - with the data, the beat had an uncorrectable word, so the slot is invalidated and the operation
+       reports ``ST_RESIDUE``
+   * - ``tw_release_valid``, ``tw_release_slot``
+     - ntt to key
+     - 1, 1
+     - pulse, the operation that was answered with this slot no longer reads it
+
+Ring traffic (``lmf_ctx_top`` and ``lmf_dma_top``). Descriptor fetches, parameter block fetches and
+completion records use the ring slots (AXI IDs ``RING_ID_BASE`` and up) and never a data slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``ring_req_valid``, ``ring_req_ready``
+     - ctx to dma, dma to ctx
+     - 1
+     - request
+   * - ``ring_req_write``
+     - ctx to dma
+     - 1
+     - write one beat (a completion record), else read
+   * - ``ring_req_ctx``
+     - ctx to dma
+     - ``CTX_W``
+     - owning context
+   * - ``ring_req_kind``
+     - ctx to dma
+     - 2
+     - 0 descriptors, 1 parameter block, 2 completion record
+   * - ``ring_req_addr``
+     - ctx to dma
+     - ``ADDR_W``
+     - 64-byte aligned host address
+   * - ``ring_req_beats``
+     - ctx to dma
+     - 5
+     - 1 to 16 beats, within one 4 KB page
+   * - ``ring_req_wdata``
+     - ctx to dma
+     - 512
+     - the record to write
+   * - ``ring_rsp_valid``
+     - dma to ctx
+     - 1
+     - pulse, one beat of read data or one write response
+   * - ``ring_rsp_ctx``, ``ring_rsp_kind``
+     - dma to ctx
+     - ``CTX_W``, 2
+     - owner and kind of the request
+   * - ``ring_rsp_data``
+     - dma to ctx
+     - 512
+     - read data beat
+   * - ``ring_rsp_last``
+     - dma to ctx
+     - 1
+     - last beat of the request, or the write response
+   * - ``ring_rsp_err``
+     - dma to ctx
+     - 1
+     - the beat or write response carried SLVERR or DECERR
+
+Control path
+------------
+
+Register bus (``lmf_host_top`` to every unit with registers). The host interface decodes AXI4-Lite and
+drives one register access per cycle. Each unit decodes its own address range, applies a write in the
+cycle of ``reg_wr_valid`` and returns read data one cycle after ``reg_rd_valid``, driving zero when the
+address is not its own. The host interface ORs the read data of all units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``reg_wr_valid``
+     - host to units
+     - 1
+     - write strobe
+   * - ``reg_rd_valid``
+     - host to units
+     - 1
+     - read strobe
+   * - ``reg_addr``
+     - host to units
+     - ``AXIL_ADDR_W``
+     - byte address, 4-byte aligned
+   * - ``reg_wdata``
+     - host to units
+     - 32
+     - write data
+   * - ``reg_rdata``
+     - each unit to host
+     - 32
+     - read data, one cycle after ``reg_rd_valid``
+
+Descriptors and parameters (``lmf_ctx_top`` to ``lmf_cmd_top``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``desc_valid``, ``desc_ready``
+     - ctx to cmd, cmd to ctx
+     - 1
+     - the head descriptor of a running job's context
+   * - ``desc_ctx``
+     - ctx to cmd
+     - ``CTX_W``
+     - its context
+   * - ``desc_data``
+     - ctx to cmd
+     - ``DESC_W``
+     - the 64-byte descriptor
+   * - ``cmd_ctx_idle``
+     - cmd to ctx
+     - ``CTXS``
+     - bit c is high while context c's sequencer holds no command
+   * - ``prm_wr_valid``
+     - ctx to cmd
+     - 1
+     - pulse, write one beat of a parameter block into the context's slot
+   * - ``prm_wr_ctx``, ``prm_wr_beat``
+     - ctx to cmd
+     - ``CTX_W``, 5
+     - context and beat number
+   * - ``prm_wr_data``
+     - ctx to cmd
+     - 512
+     - the beat
+   * - ``cmd_fault_valid``, ``cmd_fault_ctx``, ``cmd_fault_code``
+     - cmd to rel
+     - 1, ``CTX_W``, ``FAULT_W``
+     - pulse, a bad descriptor or an address outside the context's window
+
+Job control
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``adm_req_valid``, ``adm_req_ready``
+     - ctx to mmu, mmu to ctx
+     - 1
+     - the admission queue head asks for its peak; ``ready`` means it was reserved
+   * - ``adm_req_ctx``, ``adm_req_pages``
+     - ctx to mmu
+     - ``CTX_W``, 12
+     - context and declared peak
+   * - ``jend_valid``, ``jend_ctx``
+     - sb to ctx
+     - 1, ``CTX_W``
+     - pulse, a JOB_END retired: every older operation of the context has retired
+   * - ``jrel_valid``, ``jrel_ready``
+     - ctx to mmu, mmu to ctx
+     - 1
+     - unmap every handle of the context and return its reservation
+   * - ``jrel_ctx``
+     - ctx to mmu
+     - ``CTX_W``
+     - the context
+   * - ``jrel_done``
+     - mmu to ctx
+     - 1
+     - pulse, the context owns no page and no reservation
+   * - ``job_active``
+     - ctx to rel
+     - ``CTXS``
+     - level per context, a job is admitted and has not completed (watchdog runs)
+   * - ``wdog_budget``
+     - ctx to rel
+     - ``CTXS`` x 32
+     - the contexts' watchdog budgets in cycles
+   * - ``ctx_window``
+     - ctx to cmd
+     - ``CTXS`` x 4 x ``ADDR_W``
+     - per context: read window base and limit, write window base and limit
+
+Context kill (``lmf_rel_top`` to every unit). A kill is requested by a fault or a host abort and
+sequenced by the reliability unit. It holds ``kill_valid`` and ``kill_ctx`` until every unit acknowledges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``kill_valid``
+     - rel to units
+     - 1
+     - level, context ``kill_ctx`` is being killed
+   * - ``kill_ctx``
+     - rel to units
+     - ``CTX_W``
+     - the context
+   * - ``kill_ack``
+     - each unit to rel
+     - 1
+     - level, the unit holds no work of ``kill_ctx``: queued work dropped, the running operation
+       stopped at its next row and completed as ``ST_ABORTED``; for the DMA and the streamer, every
+       burst of the context has drained, write responses included
+   * - ``kill_done``
+     - rel to ctx
+     - 1
+     - pulse, every unit acknowledged and the memory manager released every page of the context, so the
+       fault completion record may be written
+
+Faults (each unit to ``lmf_rel_top``). A unit that finds a context fault outside a micro-operation's
+completion (bad descriptor, ring bus error, scrubber, streamer fill error) reports it here. Faults that
+end a micro-operation arrive through its completion and are reported by the scoreboard.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``flt_valid``
+     - unit to rel
+     - 1
+     - pulse, a context fault
+   * - ``flt_ctx``
+     - unit to rel
+     - ``CTX_W``
+     - the context
+   * - ``flt_code``
+     - unit to rel
+     - ``FAULT_W``
+     - ``FAULT_*``
+   * - ``flt_info``
+     - unit to rel
+     - 32
+     - detail for the error log (address bits, page or slot)

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Run every test directory in each of its simulators and print the tally.
+# A test named in dv/known_failing.txt is run and reported, but does not fail the run.
+set -u
+buildroot=${1:-build/test}
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$buildroot"
+list=$buildroot/list.txt
+: > "$list"
+for dir in dv/unit/*/ dv/top/*/; do
+  [ -f "$dir/test.f" ] || continue
+  sims="verilator icarus"
+  [ -f "$dir/sims" ] && sims=$(cat "$dir/sims")
+  for sim in $sims; do
+    echo "${dir%/} $sim" >> "$list"
+  done
+done
+
+results=$buildroot/results.txt
+: > "$results"
+export buildroot results
+xargs -P "$jobs" -L 1 sh -c '
+  if dv/scripts/run_test.sh "$0" "$1" "$buildroot"; then s=pass; else s=fail; fi
+  echo "$s $(basename $0) $1" >> "$results"
+' < "$list"
+
+passed=0
+failed=0
+known=0
+while read -r status name sim; do
+  if [ "$status" = pass ]; then
+    passed=$((passed + 1))
+    echo "pass  $name ($sim)"
+  elif grep -qx "$name" dv/known_failing.txt 2>/dev/null; then
+    known=$((known + 1))
+    echo "KNOWN $name ($sim): $buildroot/$sim/$name/run.log"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name ($sim): $buildroot/$sim/$name/run.log"
+  fi
+done < <(sort -k2 "$results")
+total=$(wc -l < "$list")
+if [ "$((passed + failed + known))" -ne "$total" ]; then
+  echo "FAIL  runner: $total runs listed, $((passed + failed + known)) reported"
+  failed=$((failed + 1))
+fi
+echo "$passed passed, $failed failed, $known skipped"
+[ "$failed" -eq 0 ]
