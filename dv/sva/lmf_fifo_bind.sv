@@ -1,0 +1,15 @@
+bind lmf_fifo lmf_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .COUNT_WIDTH(COUNT_WIDTH)
+) u_lmf_fifo_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);

@@ -1,0 +1,2 @@
+dv/sva/lmf_fifo_chk.sv
+dv/sva/lmf_fifo_bind.sv

@@ -1,0 +1,2 @@
+dv/sva/lmf_rr_arb_chk.sv
+dv/sva/lmf_rr_arb_bind.sv

@@ -1,0 +1,2 @@
+dv/sva/lmf_skid_chk.sv
+dv/sva/lmf_skid_bind.sv

@@ -1,0 +1,77 @@
+// Two-entry skid buffer that registers ready as well as data.
+module lmf_skid #(
+    parameter WIDTH = 32
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             s_valid,
+    output wire             s_ready,
+    input  wire [WIDTH-1:0] s_data,
+    output wire             m_valid,
+    input  wire             m_ready,
+    output wire [WIDTH-1:0] m_data
+);
+
+  reg              s_ready_reg;
+  reg              s_ready_next;
+  reg              m_valid_reg;
+  reg              m_valid_next;
+  reg  [WIDTH-1:0] m_data_reg;
+  reg  [WIDTH-1:0] m_data_next;
+  reg              skid_valid_reg;
+  reg              skid_valid_next;
+  reg  [WIDTH-1:0] skid_data_reg;
+  reg  [WIDTH-1:0] skid_data_next;
+
+  wire             push;
+
+  assign push = s_valid && s_ready_reg;
+
+  // NEXT STATE
+  always @* begin
+    m_valid_next    = m_valid_reg;
+    m_data_next     = m_data_reg;
+    skid_valid_next = skid_valid_reg;
+    skid_data_next  = skid_data_reg;
+    if (!m_valid_reg || m_ready) begin
+      if (skid_valid_reg) begin
+        m_valid_next    = 1'b1;
+        m_data_next     = skid_data_reg;
+        skid_valid_next = 1'b0;
+      end else begin
+        m_valid_next = push;
+        if (push) begin
+          m_data_next = s_data;
+        end
+      end
+    end else if (push) begin
+      skid_valid_next = 1'b1;
+      skid_data_next  = s_data;
+    end
+    s_ready_next = !skid_valid_next;
+  end
+
+  // CONTROL REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_ready_reg    <= 1'b0;
+      m_valid_reg    <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else begin
+      s_ready_reg    <= s_ready_next;
+      m_valid_reg    <= m_valid_next;
+      skid_valid_reg <= skid_valid_next;
+    end
+  end
+
+  // DATA REGISTERS
+  always @(posedge clk) begin
+    m_data_reg    <= m_data_next;
+    skid_data_reg <= skid_data_next;
+  end
+
+  assign s_ready = s_ready_reg;
+  assign m_valid = m_valid_reg;
+  assign m_data  = m_data_reg;
+
+endmodule
