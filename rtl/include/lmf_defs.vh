@@ -12,6 +12,9 @@
 `define LMF_LANE_W          40     // word, residue and poison as carried between units
 `define LMF_RES_MOD         127
 `define LMF_MONT_R_RES      16     // 2^32 mod 127
+`define LMF_MUL_LATENCY     9      // lmf_modmul_lane input to output
+`define LMF_MODE_FORWARD    1'b0   // butterfly mode: Cooley-Tukey
+`define LMF_MODE_INVERSE    1'b1   // butterfly mode: Gentleman-Sande
 
 // =====================================================================
 // SCRATCHPAD GEOMETRY

@@ -1,0 +1,20 @@
+bind lmf_modadd lmf_modadd_chk #(
+    .META_WIDTH(META_WIDTH),
+    .LATENCY   (LATENCY)
+) u_lmf_modadd_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+`ifdef LMF_FAULT_INJECT
+    .fault_en      (fault_en),
+`else
+    .fault_en      (1'b0),
+`endif
+    .in_valid      (in_valid),
+    .in_q          (in_q),
+    .in_meta       (in_meta),
+    .out_valid     (out_valid),
+    .out_result    (out_result),
+    .out_result_res(out_result_res),
+    .out_meta      (out_meta),
+    .out_err       (out_err)
+);

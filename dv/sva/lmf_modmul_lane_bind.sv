@@ -1,0 +1,20 @@
+bind lmf_modmul_lane lmf_modmul_lane_chk #(
+    .META_WIDTH(META_WIDTH),
+    .LATENCY   (MUL_LATENCY)
+) u_lmf_modmul_lane_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+`ifdef LMF_FAULT_INJECT
+    .fault_en (fault_en),
+`else
+    .fault_en (1'b0),
+`endif
+    .in_valid (in_valid),
+    .in_q     (in_q),
+    .in_meta  (in_meta),
+    .out_valid(out_valid),
+    .out_p    (out_p),
+    .out_p_res(out_p_res),
+    .out_meta (out_meta),
+    .out_err  (out_err)
+);

@@ -1,0 +1,76 @@
+// Bound checker of the modular subtractor.
+module lmf_modsub_chk #(
+    parameter META_WIDTH = 8,
+    parameter LATENCY = 1
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  fault_en,
+    input logic                  in_valid,
+    input logic [          31:0] in_q,
+    input logic [META_WIDTH-1:0] in_meta,
+    input logic                  out_valid,
+    input logic [          31:0] out_result,
+    input logic [           6:0] out_result_res,
+    input logic [META_WIDTH-1:0] out_meta,
+    input logic                  out_err
+);
+
+  int unsigned quiet_cycles;
+  logic armed;
+
+  // INPUT DELAY LINES
+  logic valid_line[LATENCY];
+  logic [META_WIDTH-1:0] meta_line[LATENCY];
+  logic [31:0] q_line[LATENCY];
+
+  always_ff @(posedge clk) begin
+    valid_line[0] <= in_valid;
+    meta_line[0] <= in_meta;
+    q_line[0] <= in_q;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      valid_line[stage] <= valid_line[stage-1];
+      meta_line[stage] <= meta_line[stage-1];
+      q_line[stage] <= q_line[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fault_en) quiet_cycles <= 0;
+    else if (quiet_cycles <= LATENCY) quiet_cycles <= quiet_cycles + 1;
+  end
+
+  assign armed = (quiet_cycles > LATENCY);
+
+  // LATENCY AND META
+  a_stages :
+  assert property (@(posedge clk) LATENCY == 1 || LATENCY == 2);
+
+  a_latency :
+  assert property (@(posedge clk) armed |-> out_valid == valid_line[LATENCY-1]);
+
+  a_meta :
+  assert property (@(posedge clk) armed && out_valid |-> out_meta == meta_line[LATENCY-1]);
+
+  // RESULT
+  a_residue :
+  assert property (@(posedge clk) armed && out_valid && !out_err |->
+      out_result_res == out_result % 127);
+
+  a_range :
+  assert property (@(posedge clk) armed && out_valid && !out_err |->
+      out_result < q_line[LATENCY-1]);
+
+  // KNOWN OUTPUTS
+  a_valid_known :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(out_valid));
+
+  a_data_known :
+  assert property (@(posedge clk) rst_n && out_valid |-> !$isunknown(
+      {out_err, out_result, out_result_res, out_meta}
+  ));
+
+  c_err :
+  cover property (@(posedge clk) out_valid && out_err);
+
+endmodule

@@ -1,0 +1,2 @@
+dv/sva/lmf_modmul_lane_chk.sv
+dv/sva/lmf_modmul_lane_bind.sv

@@ -1,0 +1,194 @@
+// Modular adder (a + b) mod q with a predicted residue and a range check.
+`include "lmf_defs.vh"
+
+module lmf_modadd #(
+    parameter STAGES = 1,
+    parameter META_WIDTH = 8
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+`ifdef LMF_FAULT_INJECT
+    input  wire                   fault_en,
+    input  wire [           15:0] fault_select,
+    output wire [           15:0] fault_count,
+`endif
+    input  wire                   in_valid,
+    input  wire [`LMF_WORD_W-1:0] in_a,
+    input  wire [ `LMF_RES_W-1:0] in_a_res,
+    input  wire [`LMF_WORD_W-1:0] in_b,
+    input  wire [ `LMF_RES_W-1:0] in_b_res,
+    input  wire [`LMF_WORD_W-1:0] in_q,
+    input  wire [ META_WIDTH-1:0] in_meta,
+    output wire                   out_valid,
+    output wire [`LMF_WORD_W-1:0] out_result,
+    output wire [ `LMF_RES_W-1:0] out_result_res,
+    output wire [ META_WIDTH-1:0] out_meta,
+    output wire                   out_err
+);
+
+  // WIDTHS
+  localparam WORD_WIDTH = `LMF_WORD_W;
+  localparam RES_WIDTH = `LMF_RES_W;
+  localparam RES_SUM_WIDTH = RES_WIDTH + 1;
+  localparam SUM_WIDTH = WORD_WIDTH + 1;
+  localparam LATENCY = STAGES;
+
+  // FAULT INJECTION LAYOUT
+  localparam FLIP_SELECT = 0;
+  localparam FLIP_MID_RESULT = FLIP_SELECT + 1;
+  localparam FLIP_MID_PRED = FLIP_MID_RESULT + SUM_WIDTH;
+  localparam FLIP_MID_Q = FLIP_MID_PRED + RES_WIDTH;
+  localparam MID_BITS = (STAGES == 2) ? SUM_WIDTH + RES_WIDTH + WORD_WIDTH : 0;
+  localparam FLIP_RESULT = FLIP_MID_RESULT + MID_BITS;
+  localparam FLIP_RESULT_RES = FLIP_RESULT + WORD_WIDTH;
+  localparam FLIP_ERR = FLIP_RESULT_RES + RES_WIDTH;
+  localparam FLIP_META = FLIP_ERR + 1;
+  localparam FLIP_PARITY = FLIP_META + LATENCY * META_WIDTH;
+  localparam FLIP_VALID = FLIP_PARITY + LATENCY;
+  localparam FLIP_SHADOW = FLIP_VALID + LATENCY;
+  localparam FAULT_BITS = FLIP_SHADOW + LATENCY;
+
+  reg     [WORD_WIDTH-1:0] result_reg;
+  reg     [ RES_WIDTH-1:0] result_res_reg;
+  reg                      err_reg;
+  reg     [META_WIDTH-1:0] meta_reg                                      [1:LATENCY];
+  reg     [     LATENCY:1] parity_reg;
+  reg     [     LATENCY:1] valid_reg;
+  reg     [     LATENCY:1] shadow_reg;  // second copy of the valid chain
+
+  wire    [FAULT_BITS-1:0] flip;
+  wire    [ SUM_WIDTH-1:0] sum;
+  wire    [   SUM_WIDTH:0] sum_minus_q;
+  wire                     select;
+  wire    [ SUM_WIDTH-1:0] result_next;
+  wire    [ RES_WIDTH-1:0] q_res;
+  wire    [ RES_WIDTH-1:0] sum_res;
+  wire    [ RES_WIDTH-1:0] sum_minus_q_res;
+  wire    [ RES_WIDTH-1:0] pred_res_next;
+  wire    [ SUM_WIDTH-1:0] check_result;
+  wire    [ RES_WIDTH-1:0] check_pred_res;
+  wire    [WORD_WIDTH-1:0] check_q;
+  wire    [ RES_WIDTH-1:0] check_result_res;
+  wire                     err_next;
+  wire                     meta_mismatch;
+
+  integer                  stage;
+
+  // FAULT INJECTION
+  // Every register input below is XORed with its slice of flip. Outside the fault-injection test
+  // flip is constant zero and synthesis removes the XORs.
+`ifdef LMF_FAULT_INJECT
+  assign flip = fault_en ? ({{(FAULT_BITS - 1) {1'b0}}, 1'b1} << fault_select) : {FAULT_BITS{1'b0}};
+  assign fault_count = FAULT_BITS[15:0];
+`else
+  assign flip = {FAULT_BITS{1'b0}};
+`endif
+
+  // SUM AND CORRECTION
+  assign sum = {1'b0, in_a} + {1'b0, in_b};
+  assign sum_minus_q = {2'b00, in_a} + {2'b00, in_b} - {2'b00, in_q};
+  assign select = !sum_minus_q[SUM_WIDTH] ^ flip[FLIP_SELECT];
+  assign result_next = select ? sum_minus_q[SUM_WIDTH-1:0] : sum;
+
+  // PREDICTED RESIDUE
+  lmf_res127 #(
+      .WIDTH(WORD_WIDTH)
+  ) u_q_res (
+      .value  (in_q),
+      .residue(q_res)
+  );
+
+  lmf_res127 #(
+      .WIDTH(RES_SUM_WIDTH)
+  ) u_sum_res (
+      .value  ({1'b0, in_a_res} + {1'b0, in_b_res}),
+      .residue(sum_res)
+  );
+
+  lmf_res127 #(
+      .WIDTH(RES_SUM_WIDTH)
+  ) u_sum_minus_q_res (
+      .value  ({1'b0, sum_res} + {1'b0, ~q_res}),
+      .residue(sum_minus_q_res)
+  );
+
+  assign pred_res_next = select ? sum_minus_q_res : sum_res;
+
+  // OPTIONAL MIDDLE REGISTER
+  generate
+    if (STAGES == 2) begin : g_middle
+      reg [ SUM_WIDTH-1:0] result_mid_reg;
+      reg [ RES_WIDTH-1:0] pred_res_mid_reg;
+      reg [WORD_WIDTH-1:0] q_mid_reg;
+
+      always @(posedge clk) begin
+        result_mid_reg <= result_next ^ flip[FLIP_MID_RESULT+:SUM_WIDTH];
+        pred_res_mid_reg <= pred_res_next ^ flip[FLIP_MID_PRED+:RES_WIDTH];
+        q_mid_reg <= in_q ^ flip[FLIP_MID_Q+:WORD_WIDTH];
+      end
+
+      assign check_result = result_mid_reg;
+      assign check_pred_res = pred_res_mid_reg;
+      assign check_q = q_mid_reg;
+    end else begin : g_direct
+      assign check_result = result_next;
+      assign check_pred_res = pred_res_next;
+      assign check_q = in_q;
+    end
+  endgenerate
+
+  // RESULT CHECKS
+  // The range comparator is kept apart from the select, because a wrong select that leaves
+  // a + b = q + 5 uncorrected also leaves a matching residue.
+  lmf_res127 #(
+      .WIDTH(SUM_WIDTH)
+  ) u_result_res (
+      .value  (check_result),
+      .residue(check_result_res)
+  );
+
+  assign err_next = (check_result_res != check_pred_res) || (check_result >= {1'b0, check_q});
+
+  // OUTPUT REGISTERS
+  always @(posedge clk) begin
+    result_reg <= check_result[WORD_WIDTH-1:0] ^ flip[FLIP_RESULT+:WORD_WIDTH];
+    result_res_reg <= check_result_res ^ flip[FLIP_RESULT_RES+:RES_WIDTH];
+    err_reg <= err_next ^ flip[FLIP_ERR];
+  end
+
+  // META AND PARITY
+  always @(posedge clk) begin
+    meta_reg[1]   <= in_meta ^ flip[FLIP_META+:META_WIDTH];
+    parity_reg[1] <= (^in_meta) ^ flip[FLIP_PARITY];
+    for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
+      meta_reg[stage]   <= meta_reg[stage-1] ^ flip[FLIP_META+(stage-1)*META_WIDTH+:META_WIDTH];
+      parity_reg[stage] <= parity_reg[stage-1] ^ flip[FLIP_PARITY+stage-1];
+    end
+  end
+
+  // VALID CHAINS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg  <= {LATENCY{1'b0}};
+      shadow_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_reg[1]  <= in_valid ^ flip[FLIP_VALID];
+      shadow_reg[1] <= in_valid ^ flip[FLIP_SHADOW];
+      for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
+        valid_reg[stage]  <= valid_reg[stage-1] ^ flip[FLIP_VALID+stage-1];
+        shadow_reg[stage] <= shadow_reg[stage-1] ^ flip[FLIP_SHADOW+stage-1];
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign meta_mismatch = (^meta_reg[LATENCY]) ^ parity_reg[LATENCY];
+
+  assign out_valid = valid_reg[LATENCY] || shadow_reg[LATENCY];
+  assign out_result = result_reg;
+  assign out_result_res = result_res_reg;
+  assign out_meta = meta_reg[LATENCY];
+  assign out_err = out_valid && (err_reg || meta_mismatch
+      || (valid_reg[LATENCY] ^ shadow_reg[LATENCY]));
+
+endmodule
