@@ -1,0 +1,9 @@
+from .arith import (MONT_R, RESIDUE_MODULUS, from_mont, mod_add, mod_mul, mod_neg, mod_sub,
+                    mont_mul, mul_acc, r_inverse, redc, res127, scalar_mul, to_mont)
+from .image import BEAT_BYTES, HostImage, beat_to_hex, hex_to_beat, limb_pages, limb_rows, read_hex
+from .poly import (automorph_coef, automorph_eval, automorph_eval_sources, bitrev_indices,
+                   eval_exponents, extract_lwe, extract_lwe_many, galois_inverse, intt,
+                   monomial_mul, negacyclic_mul_ntt, negacyclic_mul_schoolbook, ntt, ntt_direct,
+                   twiddle_table)
+from .primes import (MAX_DEGREE, MIN_DEGREE, check_parameters, is_ntt_friendly,
+                     is_primitive_root, ntt_primes, primitive_root_2n)
