@@ -1,0 +1,9 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "ntt"))
+import prep  # noqa: E402
+
+if __name__ == "__main__":
+    prep.main_target(sys.argv[1])
