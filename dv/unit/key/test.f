@@ -1,0 +1,27 @@
++incdir+rtl/include
+rtl/common/lmf_fifo.v
+rtl/common/lmf_skid.v
+rtl/common/lmf_ram_sp.v
+rtl/common/lmf_ram_1r1w.v
+rtl/common/lmf_secded_enc.v
+rtl/common/lmf_secded_dec.v
+rtl/common/lmf_res127.v
+rtl/common/macros/fakeram7_2048x39.v
+rtl/common/macros/fakeram7_256x256.v
+rtl/common/macros/fakeram7_64x256.v
+rtl/common/macros/fakeram7_128x64.v
+rtl/common/macros/fakeram7_256x32.v
+rtl/common/macros/fakeram7_64x28.v
+rtl/common/macros/fakeregfile_128x64.v
+rtl/common/macros/fakeregfile_64x64.v
+rtl/common/macros/fakeregfile_32x46.v
+rtl/dma/lmf_dma_ops.v
+rtl/dma/lmf_dma_xlt.v
+rtl/dma/lmf_dma_plan.v
+rtl/dma/lmf_dma_ids.v
+rtl/dma/lmf_dma_drain.v
+rtl/key/lmf_key_twid.v
+rtl/key/lmf_key_top.v
+dv/bfm/lmf_axi_mem_model.sv
+dv/bfm/lmf_axi_key_model.sv
+dv/unit/key/tb_key.sv

@@ -1,0 +1,114 @@
+// Table of outstanding AXI IDs with the target, owner and beat count of each.
+module lmf_dma_ids #(
+    parameter IDS = 32,
+    parameter ID_W = 5,
+    parameter TARGET_W = 6
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    // allocation
+    output wire                free_any,
+    output wire [    ID_W-1:0] free_id,
+    input  wire                alloc_valid,
+    input  wire                alloc_kind,
+    input  wire [TARGET_W-1:0] alloc_target,
+    input  wire [         1:0] alloc_op,
+    input  wire [         4:0] alloc_beats,
+    input  wire [         1:0] alloc_bursts,
+    // read data
+    input  wire                r_valid,
+    input  wire [    ID_W-1:0] r_id,
+    input  wire                r_err,
+    output wire                r_kind,
+    output wire [TARGET_W-1:0] r_target,
+    output wire [         1:0] r_op,
+    output wire [         4:0] r_beat,
+    output wire                r_done,
+    output wire                r_failed,
+    // write responses
+    input  wire                b_valid,
+    input  wire [    ID_W-1:0] b_id,
+    input  wire                b_err,
+    output wire [         1:0] b_op,
+    output wire                b_done,
+    output wire                b_failed,
+    output wire                busy
+);
+
+  localparam [4:0] BEAT_ONE = 5'd1;
+  localparam [1:0] BURST_ONE = 2'd1;
+
+  reg     [     IDS-1:0] busy_reg;
+  reg     [     IDS-1:0] kind_reg;
+  reg     [     IDS-1:0] err_reg;
+  reg     [TARGET_W-1:0] target_reg[0:IDS-1];
+  reg     [         1:0] op_reg    [0:IDS-1];
+  reg     [         4:0] beats_reg [0:IDS-1];
+  reg     [         4:0] beat_reg  [0:IDS-1];
+  reg     [         1:0] bursts_reg[0:IDS-1];
+
+  reg     [    ID_W-1:0] lowest;
+  wire                   r_end;
+  wire                   b_end;
+
+  integer                id;
+
+  always @* begin
+    lowest = {ID_W{1'b0}};
+    for (id = IDS - 1; id >= 0; id = id - 1) begin
+      if (!busy_reg[id]) lowest = id[ID_W-1:0];
+    end
+  end
+
+  assign r_end = (beat_reg[r_id] + BEAT_ONE == beats_reg[r_id]);
+  assign b_end = (bursts_reg[b_id] == BURST_ONE);
+
+  // ENTRY STATE
+  // An entry freed by its last beat or response is given out again from the next cycle on.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {IDS{1'b0}};
+      err_reg  <= {IDS{1'b0}};
+    end else begin
+      if (r_valid) begin
+        beat_reg[r_id] <= beat_reg[r_id] + BEAT_ONE;
+        if (r_err) err_reg[r_id] <= 1'b1;
+        if (r_end) busy_reg[r_id] <= 1'b0;
+      end
+      if (b_valid) begin
+        bursts_reg[b_id] <= bursts_reg[b_id] - BURST_ONE;
+        if (b_err) err_reg[b_id] <= 1'b1;
+        if (b_end) busy_reg[b_id] <= 1'b0;
+      end
+      if (alloc_valid) begin
+        busy_reg[lowest]   <= 1'b1;
+        err_reg[lowest]    <= 1'b0;
+        beat_reg[lowest]   <= 5'd0;
+        bursts_reg[lowest] <= alloc_bursts;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      kind_reg[lowest]   <= alloc_kind;
+      target_reg[lowest] <= alloc_target;
+      op_reg[lowest]     <= alloc_op;
+      beats_reg[lowest]  <= alloc_beats;
+    end
+  end
+
+  assign free_any = !(&busy_reg);
+  assign free_id  = lowest;
+  assign r_kind   = kind_reg[r_id];
+  assign r_target = target_reg[r_id];
+  assign r_op     = op_reg[r_id];
+  assign r_beat   = beat_reg[r_id];
+  assign r_done   = r_valid && r_end;
+  assign r_failed = err_reg[r_id] || r_err;
+  assign b_op     = op_reg[b_id];
+  assign b_done   = b_valid && b_end;
+  assign b_failed = err_reg[b_id] || b_err;
+  assign busy     = |busy_reg;
+
+endmodule
