@@ -782,7 +782,6 @@ sequence store directory, with the handle bases, addresses, strides and immediat
 The meaning of each operand per command, the directory and the sequence format are given in the
 sequence store section.
 
-(see the sequence store section)
 
 Parameter block
 ---------------
@@ -833,9 +832,7 @@ Beat 1 + i, for prime index i from 0 to P - 1
    * - 8, 9
      - inverse twiddle table address, bits [31:0] and [47:32]
 
-The twiddle table format and length are given in the NTT section.
-
-(see the NTT section)
+The twiddle table format and length for every degree and direction are given in the NTT section.
 
 The context manager fetches the header first and the prime beats after it, and faults the context as
 follows.
@@ -1085,3 +1082,551 @@ Requests that meet
      - performed in either order
    * - ``TW_INVAL`` during a table fill
      - the fill completes and its slot is then invalid
+
+NTT unit
+--------
+
+The NTT unit (``lmf_ntt_top``) runs forward and inverse negacyclic transforms of 1,024 to 65,536
+points on limbs resident in the scratchpad. It works in constant-geometry passes: every pass reads
+whole rows through the unit's one scratchpad read port, runs them through ``LANES/2`` radix-2
+butterflies and writes whole rows through its one write port, so no pass ever needs a strided or
+per-lane bank access. Twiddles come from a compact table that the key and twiddle streamer holds in
+one of its twiddle slots.
+
+Words are canonical residues in ``[0, q)`` with ``2^20 < q < 2^31`` and ``q = 1 mod 2N``. A
+twiddle or constant in Montgomery form is ``M(x) = x * 2^32 mod q``, and a multiplier returns
+``a * b * 2^-32 mod q``. ``psi`` is the primitive ``2N``-th root of unity of the table.
+
+* The forward transform takes natural-order coefficients to evaluation form: word ``j`` of the
+  result is ``a(psi^(2 * bitrev(j) + 1))``, with ``bitrev`` over ``log2 N`` bits.
+* The inverse transform takes evaluation form back to natural-order coefficients and includes the
+  scaling by ``N^-1``, which the micro-operation's ``CNST`` field carries as ``M(N^-1)``.
+
+Data layout
+~~~~~~~~~~~
+
+Word ``i`` of a limb is lane ``i mod LANES`` of row ``i / LANES``. Row ``j`` is in page ``j / 4``
+of the limb (from the translation port) and in bank ``j mod 4``. A limb has ``R = N / LANES`` rows.
+The unit handles ``4 <= R <= 4,096``, which covers every degree at the full 256 lanes and degrees up
+to 65,536 at 16 lanes. Note that a 65,536-point limb at 16 lanes is 1,024 pages, so the source,
+destination and scratch of one transform do not fit a 2,048-page scratchpad; 32,768 points is the
+practical limit there.
+
+Passes
+~~~~~~
+
+Pass ``k`` of a forward transform applies butterfly stages ``s_k`` and ``s_k + 1`` (radix-4) or
+stage ``s_k`` alone (radix-2). Stage ``s`` is stage ``s`` of the usual in-place Cooley-Tukey
+transform with merged ``psi`` powers. The inverse transform runs the same passes in reverse order
+with Gentleman-Sande butterflies and inverse twiddles.
+
+With ``n = log2 N``, the forward transform has ``P = ceil(n / 2)`` passes:
+
+* pass ``k < floor(n / 2)`` is radix-4 with ``s_k = 2k``;
+* for odd ``n`` the last pass is radix-2 with ``s = n - 1``.
+
+Putting the radix-2 pass last in the forward transform makes it the first inverse pass, so the last
+inverse pass is always the radix-4 pass of stages 1 and 0. All its twiddles are constants, so the
+twiddle multipliers are free in that pass and scale the pass's input rows by ``N^-1``.
+
+.. list-table:: Pass schedule, forward order (the inverse runs the rows of each line from right to left)
+   :header-rows: 1
+
+   * - N
+     - passes
+     - radix-4 stage pairs
+     - radix-2 stage
+     - cycles of pass work at 256 lanes
+   * - 1,024
+     - 5
+     - (0,1) (2,3) (4,5) (6,7) (8,9)
+     - none
+     - 5 x 8
+   * - 2,048
+     - 6
+     - (0,1) (2,3) (4,5) (6,7) (8,9)
+     - 10
+     - 5 x 16 + 8
+   * - 4,096
+     - 6
+     - (0,1) ... (10,11)
+     - none
+     - 6 x 32
+   * - 8,192
+     - 7
+     - (0,1) ... (10,11)
+     - 12
+     - 6 x 64 + 32
+   * - 16,384
+     - 7
+     - (0,1) ... (12,13)
+     - none
+     - 7 x 128
+   * - 32,768
+     - 8
+     - (0,1) ... (12,13)
+     - 14
+     - 7 x 256 + 128
+   * - 65,536
+     - 8
+     - (0,1) ... (14,15)
+     - none
+     - 8 x 512
+
+A radix-4 pass processes half a row per cycle (``2R`` cycles) and a radix-2 pass a row per cycle
+(``R`` cycles). Below about 32 rows a pass waits for the previous pass of the same limb, which is
+what batches are for.
+
+Passes alternate between the destination version and the scratch version (``OPND_SCRATCH``, same
+size as the destination), so that the last pass writes the destination. Pass ``k`` writes the
+destination when ``P - 1 - k`` is even and the scratch version otherwise. Pass 0 reads ``SRC0`` and
+every later pass reads what the pass before wrote. The source is never written.
+
+Wirings
+~~~~~~~
+
+A pass is cut into groups of ``G`` rows (``G = 4`` radix-4, ``G = 2`` radix-2), and a group into
+chunks: eight chunks of ``LANES/8`` radix-4 butterflies, or two chunks of ``LANES/2`` radix-2
+butterflies. Butterfly ``b`` of chunk ``t`` of group ``g`` has index ``p = g * LANES + c`` with
+lane ``c = t * LANES/8 + b`` (radix-4) or ``c = t * LANES/2 + b`` (radix-2).
+
+.. list-table:: The four wirings
+   :header-rows: 1
+
+   * - wiring
+     - rows read by group ``g``
+     - rows written by group ``g``
+     - butterfly input ``k``
+     - butterfly output ``k``
+   * - radix-4 forward
+     - ``g + k R/4``, k = 0..3
+     - ``4g + k``
+     - lane ``c`` of read row ``k``
+     - lane ``(4c + k) mod LANES`` of row ``4g + (4c + k) / LANES``
+   * - radix-2 forward
+     - ``g + k R/2``, k = 0..1
+     - ``2g + k``
+     - lane ``c`` of read row ``k``
+     - lane ``(2c + k) mod LANES`` of row ``2g + (2c + k) / LANES``
+   * - radix-4 transposed
+     - ``4g + k``
+     - ``g + k R/4``
+     - lane ``(4c + k) mod LANES`` of row ``4g + (4c + k) / LANES``
+     - lane ``c`` of written row ``k``
+   * - radix-2 transposed
+     - ``2g + k``
+     - ``g + k R/2``
+     - lane ``(2c + k) mod LANES`` of row ``2g + (2c + k) / LANES``
+     - lane ``c`` of written row ``k``
+
+Forward passes use the forward wirings and inverse passes the transposed ones. A radix-4 butterfly
+is two layers of radix-2 butterflies with twiddles ``t0``, ``t1`` and ``t2``:
+
+* forward: layer 1 pairs ``(x0, x2)`` and ``(x1, x3)`` with ``t0``, layer 2 pairs ``(y0, y1)`` with
+  ``t1`` and ``(y2, y3)`` with ``t2``, where ``CT(u, v, w) = (u + v w, u - v w)``;
+* inverse: layer 1 pairs ``(x0, x1)`` with ``t1`` and ``(x2, x3)`` with ``t2``, layer 2 pairs
+  ``(y0, y2)`` and ``(y1, y3)`` with ``t0``, where ``GS(u, v, w) = (u + v, (u - v) w)``.
+
+For butterfly index ``p`` and ``i = p mod 2^s``, the forward twiddles are
+``t0 = psi^(2^(n-1-s) + bitrev(i))``, ``t1 = psi^(2^(n-2-s) + bitrev(i)/2)`` and
+``t2 = t1 * psi^(N/2)``, with ``bitrev`` over ``n`` bits. A radix-2 pass uses ``t0`` only. The
+inverse uses the inverse of each.
+
+The butterfly array has ``LANES/4`` butterflies in each of two layers. A radix-4 chunk goes through
+layer 1 and then layer 2 (22 cycles). A radix-2 chunk feeds both layers side by side (11 cycles).
+
+Twiddle table
+~~~~~~~~~~~~~
+
+Within a pass each twiddle is a row factor, which depends on the group, times a lane factor, which
+depends on the lane. The unit forms the products in its own ``LANES/2`` twiddle multipliers, in step
+with the chunks. The table holds the lane factors and row factors of every pass. Its layout depends
+on ``n`` and on ``l = log2 LANES``, so host software writes the table for the block's lane count.
+Forward and inverse transforms use separate tables with the same layout.
+
+The table is a sequence of 64-byte beats of sixteen 32-bit words, word ``w`` in bytes ``4w`` to
+``4w + 3`` (little endian). Every entry is in Montgomery form, and ``r = psi`` in a forward table
+and ``r = psi^-1`` in an inverse table. Unused words are zero.
+
+* Beat 0, word 0: ``M(r^(N/2))``. The unit multiplies each ``P1`` below by it to form ``t2``.
+* Lane section, from beat 1. The class of forward pass ``k`` is ``m_k = min(s_k, l)``. For each
+  distinct class ``m``, in increasing order, two vectors of ``W = max(16, 2^m)`` words follow each
+  other, each starting on a beat:
+
+  * ``L0[j] = M(r^bitrev(j mod 2^m))``, for ``j = 0 .. W-1``;
+  * ``L1[j] = M(r^(bitrev(j mod 2^m) / 2))``, for ``j = 0 .. W-1``.
+
+  Lane ``c`` of a pass of class ``m`` uses ``L0[c mod W]`` and ``L1[c mod W]``.
+* Row section, right after the lane section. For each forward pass ``k`` in order there are
+  ``H_k = 2^max(0, s_k - l)`` records of two words, eight records per beat, taking
+  ``max(1, H_k / 8)`` beats. Record ``h`` is in beat ``row_base_k + h / 8``, words
+  ``2 (h mod 8)`` and ``2 (h mod 8) + 1``:
+
+  * ``P0[h] = M(r^(2^(n-1-s) + bitrev(h * LANES)))``;
+  * ``P1[h] = M(r^(2^(n-2-s) + bitrev(h * LANES) / 2))`` in a radix-4 pass, 0 in the radix-2 pass.
+
+Group ``g`` of a pass uses record ``h = g mod H_k``. Butterfly lane ``c`` then gets
+``t0 = P0[h] L0[c]``, ``t1 = P1[h] L1[c]`` and ``t2 = P1[h] M(r^(N/2)) L1[c]``, all as Montgomery
+products. For ``s = 0`` the lane vectors are all ``M(1)``, so the last inverse pass takes its
+twiddles from the record directly.
+
+The request length ``tw_req_beats`` is the table's beat count:
+
+.. list-table:: Table length in beats
+   :header-rows: 1
+
+   * - LANES
+     - 1,024
+     - 2,048
+     - 4,096
+     - 8,192
+     - 16,384
+     - 32,768
+     - 65,536
+   * - 256
+     - 52
+     - 53
+     - 53
+     - 55
+     - 55
+     - 63
+     - 63
+   * - 64
+     - 20
+     - 22
+     - 22
+     - 30
+     - 30
+     - 62
+     - 62
+   * - 16
+     - 13
+     - 21
+     - 21
+     - 53
+     - 53
+     - 181
+     - 181
+
+Sequence store
+--------------
+
+Procedure commands are expanded from microcode that software loads into the sequence store. The store
+is the 8,192-word window at 0x8000 to 0xFFFF. Word w sits at address ``0x8000 + 4 * w`` and belongs to
+line ``w / 8``, column ``w mod 8``. Words 0 to 63 are the directory. Lines 8 to 1,023 hold the
+sequences, each a header line followed by its entry lines. Every word of a line carries SECDED check
+bits, so a single upset is corrected on every read, by the host and by the expander alike. The
+directory is held in registers.
+
+A descriptor names its sequence by ``SEQ``. The expander looks the number up in the directory, reads
+the header, and then emits one micro-operation per entry, running through up to three loops. Every
+operand field of an entry is a base taken from the descriptor plus strides times the loop indices.
+
+Reset empties the directory and does not touch the lines. Software writes the store only while no
+context holds a procedure command, for example before the first doorbell or with every context halted
+and reading ``HALTED``. A write at any other time makes the running commands emit undefined
+micro-operations, but each of them is still checked as below, so none reaches outside its own
+context's handles, parameters and windows.
+
+Directory
+~~~~~~~~~
+
+Directory entry s is word s. An entry whose valid bit is clear is empty. Bits not listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [9:0]
+     - line of the sequence's header, 8 to 1,023
+   * - [23:16]
+     - descriptor opcode that may name the sequence
+   * - [31]
+     - valid
+
+A procedure descriptor is expanded only when ``SEQ`` is below 64 and its entry is valid, names the
+descriptor's own opcode and points at line 8 or above. Several entries can name one opcode, so variants
+of a command (other gadget sources, other ciphertext shapes) take their own ``SEQ`` numbers.
+
+Header line
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [7:0]
+     - entry count minus one, the entries following the header line
+   * - 0
+     - [9:8]
+     - variable V: 0 gadget levels, 1 prime count P of the job, 2 immediate 1 bits [23:16],
+       3 immediate 1 bits [31:24]
+   * - 0
+     - [12]
+     - gadget: 0 the parameter block (base log and levels of its header), 1 immediate 1 (base log
+       in bits [4:0], levels in bits [12:8])
+   * - 1 to 3
+     - [7:0]
+     - loop 0 to 2: first entry, counted from 0
+   * - 1 to 3
+     - [15:8]
+     - last entry
+   * - 1 to 3
+     - [23:16]
+     - count constant, signed
+   * - 1 to 3
+     - [25:24]
+     - count multiplier of V
+   * - 1 to 3
+     - [31]
+     - loop enable
+
+Words 4 to 7 are reserved. The count of an enabled loop is its constant plus its multiplier times V,
+computed once when the header is read. It must be 1 to 255.
+
+The gadget word is ``levels << 8 | base log``. It is the ``IMM`` that the external product gives to
+``DECOMP``.
+
+Loops
+~~~~~
+
+Loop indices i0, i1 and i2 start at zero. After emitting entry e, the expander looks at loops 2, 1 and 0
+in that order. An enabled loop whose last entry is e either continues, if its index is below its count
+minus one, or restarts at index zero and lets the search go on. The first loop that continues takes
+its index up by one and sends the expander to its first entry, and the loops after it in the search are
+left alone. If no loop continues, the expander moves to entry e + 1, or ends the command when e is the
+last entry.
+
+Loops may be nested or follow each other. An inner loop that ends on the same entry as an outer one
+must have the higher number.
+
+Entry line
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [7:0]
+     - micro-operation opcode (``LMF_OP_*``)
+   * - 0
+     - [11:8]
+     - limb count constant
+   * - 0
+     - [13:12]
+     - limb count multiplier of V
+   * - 0
+     - [19:16]
+     - ``CNST`` source
+   * - 1 to 7
+     - [31:0]
+     - operand expressions of ``DST``, ``SRC0``, ``SRC1``, ``SRC2``, ``PIDX``, ``ADDR`` and ``IMM``
+
+An operand expression has this layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [3:0]
+     - source
+   * - [11:4]
+     - offset, signed
+   * - [16:12], [21:17], [26:22]
+     - strides of i0, i1 and i2, signed
+   * - [31:27]
+     - stride of V, signed
+
+Its index value is ``offset + s0 * i0 + s1 * i1 + s2 * i2 + sV * V``. The source gives the base that
+the value is added to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - sources
+     - result
+   * - ``DST``, ``SRC0``, ``SRC1``, ``SRC2``
+     - 0 to 7 handle base 0 to 7 of the descriptor, 8 to 15 zero
+     - base + value
+   * - ``PIDX``, ``IMM``
+     - 0 zero, 1 immediate 0, 2 immediate 1, 3 gadget word, others zero
+     - base + value, ``IMM`` modulo 2^32
+   * - ``ADDR``
+     - 1 host address 0 with stride 0, 2 host address 1 with stride 1, others none
+     - ``ADDR = address + stride * value``, ``STRIDE = stride``, both zero for none
+   * - ``CNST`` (word 0)
+     - 0 zero, 1 immediate 0, 2 immediate 1, 3 gadget word, 4 N^-1 (word 5 of the prime beat),
+       5 2^64 mod q (word 4 of the prime beat), others zero
+     - the source itself
+
+``CNT`` is the limb count minus one, the limb count being the constant plus its multiplier times V.
+``LOGN`` is the job's log2 N.
+
+Expansion
+~~~~~~~~~
+
+The direct commands each give one micro-operation. ``JOB_END`` gives ``LMF_OP_JOB_END`` with no
+operands. ``UOP`` gives its own opcode, which may be anything but ``LMF_OP_JOB_END``.
+
+Every micro-operation, from a sequence or a direct command, is completed the same way before dispatch.
+
+- Operations on limbs (all but ``NOP``, ``FENCE``, ``FREE`` and ``JOB_END``) take ``LOGN`` from the
+  job and ``Q``, ``QINV`` and ``MU`` from the parameter slot, by ``PIDX``.
+- ``NTT_FWD`` and ``NTT_INV`` take ``ADDR`` from the forward or inverse twiddle table address of their
+  prime. ``NTT_INV`` takes ``CNST`` = N^-1 in Montgomery form, and ``NTT_FWD`` takes zero.
+- Fields that the opcode does not use are dispatched as zero: handles that it neither reads nor
+  writes, ``CNT`` of ``NOP``, ``FENCE`` and ``JOB_END``, ``IMM`` except for ``BCONV``, the
+  permutation opcodes, ``DECOMP``, ``RDIV`` and ``QREM``, ``CNST`` except for ``SMUL``, ``SADD``,
+  ``BCONV`` and ``NTT_INV``, ``ADDR`` except for ``LOAD``, ``STORE``, ``KEY_LOAD`` and the
+  transforms, ``STRIDE`` except for ``LOAD``, ``STORE`` and ``KEY_LOAD``, and ``LOGN``, ``PIDX``
+  and the prime constants of the four control opcodes.
+
+The expander keeps one sequencer per context and picks one operation per cycle, round robin among the
+contexts that hold a command and, for a micro-operation, have window credit. An operation takes
+7 cycles from its pick to its dispatch at the earliest, and its context can be picked again in the
+cycle after the dispatch. A context has at most one operation between pick and dispatch, so the credit
+it showed at the pick still holds when the scoreboard takes the micro-operation. One context alone
+therefore dispatches one micro-operation every 8 cycles, and 8 busy contexts can fill every cycle.
+Reading the header of a procedure command costs one such pass before its first entry.
+
+A host access to a store line takes the store's port in its cycle, and the pick waits one cycle.
+
+Checks and faults
+~~~~~~~~~~~~~~~~~
+
+Every micro-operation is checked before it is dispatched, so nothing that fails reaches the scoreboard
+and no burst is issued for a bad address. The first failing check, in the order of the table, gives
+the fault code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - fault code
+   * - descriptor opcode other than 0x02 to 0x07 and 0x10 to 0x1B, or a procedure descriptor whose
+       directory entry is missing, empty, for another opcode or below line 8
+     - ``LMF_FAULT_OPCODE``
+   * - uncorrectable word in the sequence line or in the descriptor words held for the command
+     - ``LMF_FAULT_CTRL_ECC``
+   * - loop count outside 1 to 255
+     - ``LMF_FAULT_PARAM``
+   * - micro-operation opcode not in the micro-operation section, or ``LMF_OP_JOB_END`` from any
+       descriptor but ``JOB_END``
+     - ``LMF_FAULT_OPCODE``
+   * - limb count outside 1 to 8 for an opcode with operands; for an operation on limbs, ``LOGN``
+       other than the job's log2 N or ``PIDX`` outside 0 to P - 1; ``IMM[3:0]`` of ``BCONV`` not
+       below P
+     - ``LMF_FAULT_PARAM``
+   * - a handle of a used operand below 0, or the last handle of its run above 255
+     - ``LMF_FAULT_HANDLE``
+   * - uncorrectable word in the prime constants
+     - ``LMF_FAULT_CTRL_ECC``
+   * - ``ADDR`` or ``STRIDE`` not a multiple of 64, or the range outside its window
+     - ``LMF_FAULT_ADDR``
+
+The ranges of ``LOAD``, ``STORE`` and ``KEY_LOAD`` are those of the host address windows section. A
+transform reads the bytes from its table address up to 64 times the table length in beats, with the
+table length of the NTT section at the configured lane count, from the read window. The windows are
+read when the micro-operation is checked.
+
+A fault is reported to the reliability unit with the context and code, and with a detail word for the
+error log (``ERRLOG_INFO``). For ``LMF_FAULT_ADDR`` it is the low 32 bits of the first byte of the
+range. Otherwise bits [7:0] hold the micro-operation opcode, or the descriptor opcode for a fault found
+in the descriptor or the header, and bits [25:16] hold the store line of the entry or header, zero for
+a direct command and for a descriptor that names no sequence.
+
+The micro-operations of the command before the faulting one have been dispatched, and none after it
+will be. The context then takes and drops its descriptors until the kill that follows, or until a new
+parameter block arrives.
+
+A kill drops the context's command and every operation of it between pick and output buffer at once.
+A micro-operation of the context already in the output buffer is still dispatched, and the scoreboard
+drops it as part of the same kill. The expander acknowledges once it holds nothing of the context.
+
+Shipped microcode
+~~~~~~~~~~~~~~~~~
+
+The microcode source is in ``sw/microcode``. ``sw/seqasm.py`` assembles it into lines of register
+address and value, every directory word included, for software to write through the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SEQ``
+     - command
+   * - 7
+     - ``EXT_PRODUCT``, TFHE external product for k = 1
+   * - 0 to 6, 8 to 11
+     - the other procedure commands in opcode order (``CMULT`` at 0 to ``PACK`` at 11), not yet
+       written: their entries are empty and a descriptor naming them faults with
+       ``LMF_FAULT_OPCODE``
+
+External product
+~~~~~~~~~~~~~~~~
+
+``EXT_PRODUCT`` multiplies an RLWE ciphertext (a, b) by an RGSW key and returns (a', b') in
+coefficient form. The gadget base log and the number of levels l come from the job's parameter block.
+l must be 1 to 4, so that the 2l digit limbs fit one batched transform. Other values fault with
+``LMF_FAULT_PARAM`` before the transform is dispatched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input, a in h0 and b in h0 + 1, coefficient form
+   * - handle base 1 (h1)
+     - output, a' in h1 and b' in h1 + 1, coefficient form. It may equal h0.
+   * - handle base 2 (h2)
+     - scratch run of 2l + 4 handles: accumulators h2 and h2 + 1, key limbs h2 + 2 and h2 + 3,
+       digits of a from h2 + 4 and digits of b from h2 + 4 + l. They are unmapped at the end.
+   * - host address 0, stride 0
+     - key limb c of row r at ``address + (2r + c) * stride``
+   * - immediate 0
+     - prime index
+   * - handle bases 3 to 7, host address 1, stride 1, immediate 1
+     - not used
+
+Key row r = p * l + j belongs to digit j of input polynomial p (a, then b). Limb 0 of a row
+accumulates into a' and limb 1 into b'. Key limbs are in evaluation form and in Montgomery form
+(k * 2^32 mod q), because ``MUL`` and ``MAC`` multiply by 2^-32.
+
+The sequence emits these micro-operations, 9 + 3 (2l - 1) in all (18 for l = 2, 24 for l = 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``DECOMP``
+     - ``DST`` h2 + 4 (``CNT`` l - 1), ``SRC0`` h0, ``IMM`` the gadget word
+   * - ``DECOMP``
+     - ``DST`` h2 + 4 + l (``CNT`` l - 1), ``SRC0`` h0 + 1, ``IMM`` the gadget word
+   * - ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h2 + 4, ``CNT`` 2l - 1
+   * - ``KEY_LOAD``
+     - ``DST`` h2 + 2 (``CNT`` 1), row 0
+   * - ``MUL``, c = 0 and 1
+     - ``DST`` h2 + c, ``SRC0`` h2 + 4, ``SRC1`` h2 + 2 + c
+   * - for r = 1 to 2l - 1: ``KEY_LOAD``
+     - ``DST`` h2 + 2 (``CNT`` 1), row r
+   * - and ``MAC``, c = 0 and 1
+     - ``DST`` and ``SRC2`` h2 + c, ``SRC0`` h2 + 4 + r, ``SRC1`` h2 + 2 + c
+   * - ``NTT_INV``
+     - ``DST`` h1, ``SRC0`` h2, ``CNT`` 1
+   * - ``FREE``
+     - h2 to h2 + 3
+   * - ``FREE``
+     - h2 + 4 to h2 + 3 + 2l
+
+Every limb operation has ``PIDX`` from immediate 0 and the job's degree.

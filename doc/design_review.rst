@@ -1,0 +1,144 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no part in it and who got only
+the requirements and the plan. Each finding below is a concrete failing case worked through the plan. The
+table keeps the case, its severity, the fix now in the design (or the reason for none) and the test or run
+that covers it. A later reading of the plan and the requirements added the rows marked R2. Where the
+covering test has not landed, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - y = NTT(x) holds x. A younger x = a*b commits. The NTT fails its residue check late and retires,
+       dropping its reference, so the old pages of x go to another context before the reissue reads them.
+     - high
+     - A first residue failure is not a retire. The entry keeps its slot, hazard position and every
+       binding and is reissued in place.
+     - Top-level retry tests on an in-place NTT with a younger writer in flight and on an in-place
+       multiply-accumulate. Not landed.
+   * - 2
+     - Job 1 leaves twiddle table T (prime q1) tagged in a buffer. The host rewrites T for q2. Job 2 hits
+       the tag and transforms with q1 twiddles while every residue check passes.
+     - high
+     - Dedicated twiddle slots tagged by address, length, prime and degree, valid only after a clean
+       complete fill and only while a job that fetched them is live, plus a host invalidate register.
+     - Top-level back-to-back job test with the table rewritten at the same address. Not landed.
+   * - 3
+     - Context A is killed while its table fill is in flight. The discarded fill leaves the tag valid and
+       context B's NTT uses stale words or waits forever.
+     - high
+     - A fill belongs to its slot. A kill removes only the context's requests and bindings. An error
+       response invalidates the fill and faults every bound context.
+     - Top-level abort during a shared table fill, and an error response on a shared fill. Not landed.
+   * - 4
+     - Reset while a load and a half-sent store are outstanding. After reset a descriptor fetch reuses ID 0
+       and receives the old read data, and the completion record supplies the old store's missing beats.
+     - high
+     - ``rst_n`` is also the reset of the three AXI links. Halt bits and an idle status give a stop
+       without reset.
+     - Top-level reset in mid-traffic with the bus models reset too, then a register access and a job in
+       the first cycles after reset. Not landed.
+   * - 5
+     - A faults with poison in its pages. B's LOAD takes one of them and the scrubber reads the row before
+       B's burst lands, faulting B.
+     - medium
+     - The owner table keeps a committed bit. Only pages of committed versions are charged.
+     - Top-level scrubber test during a refill of poisoned pages. Not landed.
+   * - 6
+     - An upset in the quotient multiply of the reduction satisfies the residue identity, so a wrong
+       product passes.
+     - high
+     - Every multiplier also checks that the discarded low half is zero and that the result is below q.
+     - Multiplier lane fault campaign (``dv/unit/modmul``).
+   * - 7
+     - A bit flips in a delay line, the permutation network or the NTT output assembly after the last
+       arithmetic check, and the encoder writes valid check bits over the wrong word.
+     - high
+     - Every word carries its residue from the SECDED decoder to the SECDED encoder, and the write port
+       rechecks it.
+     - Scratchpad write-port check test (``dv/unit/spm``). The fault campaign at the top has not landed.
+   * - 8
+     - Context 0 holds 1,900 pages and faults while 15 contexts release pages. A one-page-per-cycle free
+       list takes about 7,500 cycles.
+     - medium
+     - Eight interleaved free FIFOs release a page-list block of 8 pages per cycle.
+     - Memory manager release test with the cycle count printed. Not landed.
+   * - 9
+     - The first NTT after a prime change waits 512 cycles for its table, and a pipeline drain per pass
+       pushes the 65,536-point NTT past 4,800 cycles.
+     - medium
+     - Passes run back to back, twiddle slots are dedicated, and the NTT unit takes one queued operation
+       so tables are fetched a transform early. The budget includes one cold fetch.
+     - NTT target test with a cold and a prefetched table (``dv/unit/ntt_target``).
+   * - 10
+     - Descriptor fetches take data burst slots, so limb loads drop to about 91 % and stop overlapping the
+       NTT.
+     - low
+     - 6-bit IDs. Ring traffic has up to 4 slots of its own.
+     - DMA load-rate test with ring traffic running. Not landed.
+   * - 11
+     - y = NTT(x) waits for a busy NTT unit. FREE x has no hazard and releases the pages of x, which
+       another context then loads.
+     - high
+     - FREE is a writer of its handle. Sources are bound at dispatch, so a waiting reader already holds a
+       reference to the version that FREE unmaps.
+     - Top-level FREE tests behind a stalled reader and behind an in-flight writer. Not landed.
+   * - 12
+     - Context A's second JOB_BEGIN waits behind A's running job at the head of the admission queue and
+       blocks every other context.
+     - medium
+     - A JOB_BEGIN joins the arrival order only after its own context's previous job completed.
+     - Context manager admission test (``dv/unit/ctx``).
+   * - 13
+     - One fixed radix-4 forward wiring cannot transform odd log N or run the inverse from bit-reversed
+       evaluation form.
+     - medium
+     - Four wirings chosen per pass and a stated pass schedule for every N.
+     - NTT unit tests over every degree, forward and inverse (``dv/unit/ntt``).
+   * - R2-1
+     - Context 3 queues a STORE whose legal-looking host address points into context 7's output buffer.
+       No descriptor check fires and the DMA overwrites context 7's finished result. A wrong LOAD address
+       reads another tenant's data the same way.
+     - high
+     - Each context has a read window and a write window programmed only by the host. The expander checks
+       the whole range of every descriptor-supplied address before any burst, and a violation faults the
+       context.
+     - Expander address-window test. Not landed.
+   * - R2-2
+     - An operand register of a multiplier flips after its residue was formed, and the other operand is a
+       multiple of 127. The predicted and actual residues are both zero, so the wrong product passes.
+     - high
+     - Each multiplier rechecks both operands against their carried residues in the cycle that consumes
+       them.
+     - Multiplier lane fault campaign, operand case (``dv/unit/modmul``).
+   * - R2-3
+     - Context 3 is aborted with 32 STORE bursts outstanding. The fault record reaches the host before the
+       write responses. The host hands the buffer to another tenant and the old writes land in it.
+     - high
+     - The fault completion record, its interrupt and fault clear wait until every burst of the context
+       has drained, write responses included. Pages may be freed earlier.
+     - Context manager held-record test (``dv/unit/ctx``). The top-level test with a slow write channel
+       has not landed.
+   * - R2-4
+     - An upset clears an adder's correction bit, leaving q + 5. The residue predicted from the same bit
+       matches, so the non-canonical word is committed.
+     - medium
+     - Every adder, subtractor and butterfly output is compared with q by a comparator independent of the
+       correction bit.
+     - Adder correction-bit case (``dv/unit/modadd``).
+   * - R2-5
+     - A correctly declared job has a FREE waiting behind a STORE that another context's DMA traffic holds
+       up. A younger NTT does not fit the reservation, nothing of the context is in flight, and the
+       under-declared rule faults the job.
+     - medium
+     - The quota fault is raised only when the writer that does not fit is the oldest unretired entry of
+       its context.
+     - Protocol model (``make model``) and a scoreboard directed test. The scoreboard test has not landed.
