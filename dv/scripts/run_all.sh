@@ -10,16 +10,22 @@ list=$buildroot/list.txt
 for dir in dv/unit/*/ dv/top/*/; do
   [ -f "$dir/test.f" ] || continue
   sims="verilator icarus"
-  [ -f "$dir/sims" ] && sims=$(cat "$dir/sims")
+  [ -f "$dir/sims" ] && sims=$(sed 's/#.*//' "$dir/sims")
   for sim in $sims; do
     echo "${dir%/} $sim" >> "$list"
   done
 done
 
+if [ ! -s "$list" ]; then
+  echo "FAIL  runner: no tests found"
+  echo "0 passed, 1 failed, 0 skipped"
+  exit 1
+fi
+
 results=$buildroot/results.txt
 : > "$results"
 export buildroot results
-xargs -P "$jobs" -L 1 sh -c '
+xargs -r -P "$jobs" -L 1 sh -c '
   if dv/scripts/run_test.sh "$0" "$1" "$buildroot"; then s=pass; else s=fail; fi
   echo "$s $(basename $0) $1" >> "$results"
 ' < "$list"
@@ -31,7 +37,7 @@ while read -r status name sim; do
   if [ "$status" = pass ]; then
     passed=$((passed + 1))
     echo "pass  $name ($sim)"
-  elif grep -qx "$name" dv/known_failing.txt 2>/dev/null; then
+  elif awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' dv/known_failing.txt 2>/dev/null; then
     known=$((known + 1))
     echo "KNOWN $name ($sim): $buildroot/$sim/$name/run.log"
   else

@@ -47,7 +47,8 @@ case $sim in
     ;;
 esac
 
-"${run[@]}" +casedir="$out/cases" $args >> "$log" 2>&1
+# A hung simulation is killed so that the suite always ends.
+timeout "${TEST_TIMEOUT:-600}" "${run[@]}" +casedir="$out/cases" $args >> "$log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL\|%Error\|Assertion failed\|%Fatal" "$log"; then
   exit 0

@@ -1,0 +1,59 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+JOBS ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+include syn/reduced.mk
+comma := ,
+space := $(subst ,, )
+
+# SHIPPED BUILDS
+# A build is top:sources[:NAME=value,...]. A file list names its top on its first line
+# (// top: lmf_name). A common module is built from its own file, with rtl/common as the library.
+FILE_LISTS := $(sort $(filter-out rtl/common/%,$(wildcard rtl/*.f rtl/*/*.f)))
+COMMON_MODULES := $(sort $(wildcard rtl/common/lmf_*.v))
+BUILDS := $(foreach list,$(FILE_LISTS),$(shell sed -n '1s|^// *top: *||p' $(list)):$(list)) \
+	$(foreach module,$(COMMON_MODULES),$(basename $(notdir $(module))):$(module))
+
+# Elab reads the file lists at the reduced lane count, which read_slang ignores on a top without
+# that parameter. The checks concern structure that every lane repeats, and at full size the NTT
+# unit alone needs 7 minutes and 6 GB.
+REDUCED := $(subst $(space),$(comma),$(strip $(REDUCED_PARAMS)))
+ELAB_BUILDS := $(foreach build,$(BUILDS),$(build)$(if $(filter %.f,$(build)),:$(REDUCED)))
+
+# UNIT SYNTHESIS
+SYNTH_UNITS := \
+	lmf_modmul_lane:rtl/common/lmf_modmul_lane.v \
+	lmf_bfly_r4:rtl/common/lmf_bfly_r4.v \
+	lmf_spm_slice:rtl/spm/lmf_spm_slice.v
+
+.PHONY: help test lint elab model synth-unit clean
+
+help:
+	@echo "make test         unit and top-level tests in Verilator and Icarus"
+	@echo "make lint         Verilator -Wall and slang on every shipped build"
+	@echo "make elab         Yosys elaboration, no latch, loop, undriven or multiply driven net"
+	@echo "make model        Murphi protocol models (not in CI)"
+	@echo "make synth-unit   ASAP7 slow-corner synthesis and timing of the critical units"
+	@echo "make clean        remove build/"
+	@echo "JOBS=n sets the parallel job count (default $(JOBS))."
+
+test:
+	dv/scripts/run_all.sh build/test
+
+lint:
+	@test -n "$(strip $(BUILDS))" || { echo "FAIL  lint: no builds under rtl/"; exit 1; }
+	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 dv/scripts/lint.sh build/lint | sort -k 3
+
+elab:
+	@test -n "$(strip $(BUILDS))" || { echo "FAIL  elab: no builds under rtl/"; exit 1; }
+	@printf '%s\n' $(ELAB_BUILDS) | xargs -P $(JOBS) -n 1 dv/scripts/elab.sh build/elab | sort -k 3
+
+model:
+	dv/murphi/run.sh
+
+synth-unit:
+	@printf '%s\n' $(SYNTH_UNITS) | xargs -P $(JOBS) -n 1 syn/synth_unit.sh build/synth-unit
+
+clean:
+	rm -rf build

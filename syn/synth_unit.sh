@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+set -u
+top=${2%%:*}
+sources=${2#*:}
+OUT=$1/$top
+mkdir -p "$OUT"
+start=$SECONDS
+
+fail() {
+  printf 'FAIL  %-18s %s\n' "$top" "$1"
+  exit 1
+}
+
+[ -f "$sources" ] || fail "$sources not found"
+for tool in yosys sta; do
+  command -v $tool > /dev/null || fail "$tool not found"
+done
+libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
+[ -d "$libs" ] || fail "ASAP7 platform not found under FLOW_HOME"
+
+# SLOW CORNER LIBRARIES
+CELL_LIBS=""
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+    OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib; do
+  CELL_LIBS+="$libs/asap7sc7p5t_$group "
+done
+MACRO_LIBS=$(echo "$libs"/fakeram*.lib "$libs"/fakeregfile*.lib)
+
+case $sources in
+  *.f) SOURCES="-f $sources" ;;
+  *) SOURCES="-y $(dirname "$sources") -y rtl/common $sources" ;;
+esac
+SDC=syn/unit.sdc
+export TOP=$top SOURCES OUT SDC CELL_LIBS MACRO_LIBS
+
+yosys -q -l "$OUT/yosys.log" -c syn/synth_unit.tcl > /dev/null 2>&1 || fail "synthesis, $OUT/yosys.log"
+sta -no_init -no_splash -exit syn/sta_unit.tcl > "$OUT/sta.log" 2>&1 || fail "timing, $OUT/sta.log"
+summary=$(grep '^slack ' "$OUT/sta.log") || fail "timing, $OUT/sta.log"
+
+status=pass
+case $summary in
+  "slack -"*) status=FAIL ;;
+esac
+printf '%-5s %-18s %s  %d s\n' $status "$top" "$summary" $((SECONDS - start))
+[ $status = pass ]
