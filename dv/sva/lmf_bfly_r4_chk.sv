@@ -1,7 +1,7 @@
 // Bound checker of the radix-4 butterfly.
 module lmf_bfly_r4_chk #(
     parameter META_WIDTH = 8,
-    parameter LATENCY = 22
+    parameter LATENCY = 27
 ) (
     input logic                  clk,
     input logic                  rst_n,

@@ -2,8 +2,9 @@
 `include "lmf_defs.vh"
 
 module lmf_bfly_r2 #(
-    parameter ADD_STAGES = 1,
-    parameter META_WIDTH = 8
+    parameter INPUT_STAGES = 0,  // 0 or 1, a register on every input
+    parameter ADD_STAGES   = 1,
+    parameter META_WIDTH   = 8
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -40,16 +41,45 @@ module lmf_bfly_r2 #(
   localparam MUL_LATENCY = 9;  // lmf_modmul_lane
   /* verilator lint_off UNUSEDPARAM */
   // The logic runs on valid and never reads this. It is kept for the bound checker.
-  localparam LATENCY = 2 * ADD_STAGES + MUL_LATENCY;
+  localparam LATENCY = INPUT_STAGES + 2 * ADD_STAGES + MUL_LATENCY;
   /* verilator lint_on UNUSEDPARAM */
 
   // Words that ride along with each stage, packed into the meta field of the stage's first unit.
-  localparam FIRST_META_WIDTH = 1 + 2 * WORD_WIDTH + META_WIDTH;
+  // An input register adds its check result on top of the first-stage fields.
+  localparam FIELDS_WIDTH = 1 + 2 * WORD_WIDTH + META_WIDTH;
+  localparam FIRST_META_WIDTH = INPUT_STAGES + FIELDS_WIDTH;
   localparam TWIDDLE_META_WIDTH = WORD_WIDTH + RES_WIDTH;
   localparam MUL_META_WIDTH = 2 + WORD_WIDTH + WORD_WIDTH + RES_WIDTH + META_WIDTH;
 
   localparam [WORD_WIDTH-1:0] ZERO_WORD = {WORD_WIDTH{1'b0}};
   localparam [RES_WIDTH-1:0] ZERO_RES = {RES_WIDTH{1'b0}};
+
+  // INPUT REGISTER FAULT LAYOUT
+  localparam FLIP_IN_VALID = 0;
+  localparam FLIP_IN_SHADOW = FLIP_IN_VALID + 1;
+  localparam FLIP_IN_PARITY = FLIP_IN_SHADOW + 1;
+  localparam FLIP_IN_MODE = FLIP_IN_PARITY + 1;
+  localparam FLIP_IN_A = FLIP_IN_MODE + 1;
+  localparam FLIP_IN_A_RES = FLIP_IN_A + WORD_WIDTH;
+  localparam FLIP_IN_B = FLIP_IN_A_RES + RES_WIDTH;
+  localparam FLIP_IN_B_RES = FLIP_IN_B + WORD_WIDTH;
+  localparam FLIP_IN_W = FLIP_IN_B_RES + RES_WIDTH;
+  localparam FLIP_IN_W_RES = FLIP_IN_W + WORD_WIDTH;
+  localparam FLIP_IN_Q = FLIP_IN_W_RES + RES_WIDTH;
+  localparam FLIP_IN_QINV = FLIP_IN_Q + WORD_WIDTH;
+  localparam FLIP_IN_META = FLIP_IN_QINV + WORD_WIDTH;
+  localparam INPUT_FAULT_BITS = FLIP_IN_META + META_WIDTH;
+
+  wire                          valid_input;
+  wire                          mode_input;
+  wire [        WORD_WIDTH-1:0] a_input;
+  wire [         RES_WIDTH-1:0] a_res_input;
+  wire [        WORD_WIDTH-1:0] b_input;
+  wire [         RES_WIDTH-1:0] b_res_input;
+  wire [        WORD_WIDTH-1:0] w_input;
+  wire [         RES_WIDTH-1:0] w_res_input;
+  wire [        WORD_WIDTH-1:0] q_input;
+  wire [  FIRST_META_WIDTH-1:0] first_meta_input;
 
   wire                          inverse_first;
   wire                          add_first_valid;
@@ -69,6 +99,7 @@ module lmf_bfly_r2 #(
   wire [        META_WIDTH-1:0] meta_first;
   wire [        WORD_WIDTH-1:0] w_first;
   wire [         RES_WIDTH-1:0] w_res_first;
+  wire                          input_err_first;
 
   wire                          mul_valid;
   wire [        WORD_WIDTH-1:0] mul_p;
@@ -96,15 +127,97 @@ module lmf_bfly_r2 #(
   localparam UNIT_MUL = 3'd2;
   localparam UNIT_ADD_SECOND = 3'd3;
   localparam UNIT_SUB_SECOND = 3'd4;
+  localparam UNIT_INPUT = 3'd5;
 
-  wire [15:0] unit_fault_count[0:UNIT_SUB_SECOND];
+  wire [15:0] unit_fault_count[0:UNIT_INPUT];
 
-  assign fault_count = (fault_unit <= UNIT_SUB_SECOND) ? unit_fault_count[fault_unit] : 16'd0;
+  assign unit_fault_count[UNIT_INPUT] = (INPUT_STAGES == 1) ? INPUT_FAULT_BITS[15:0] : 16'd0;
+  assign fault_count = (fault_unit <= UNIT_INPUT) ? unit_fault_count[fault_unit] : 16'd0;
 `endif
+
+  // INPUT REGISTER
+  // The data words are checked against their residues in the first stage, but nothing covers the
+  // mode, q, qinv or meta fields, so one parity bit over them crosses the register with them.
+  generate
+    if (INPUT_STAGES == 1) begin : g_input
+      reg                         valid_reg;
+      reg                         shadow_reg;  // second copy of valid
+      reg                         parity_reg;
+      reg                         mode_reg;
+      reg  [      WORD_WIDTH-1:0] a_reg;
+      reg  [       RES_WIDTH-1:0] a_res_reg;
+      reg  [      WORD_WIDTH-1:0] b_reg;
+      reg  [       RES_WIDTH-1:0] b_res_reg;
+      reg  [      WORD_WIDTH-1:0] w_reg;
+      reg  [       RES_WIDTH-1:0] w_res_reg;
+      reg  [      WORD_WIDTH-1:0] q_reg;
+      reg  [      WORD_WIDTH-1:0] qinv_reg;
+      reg  [      META_WIDTH-1:0] meta_reg;
+
+      wire [INPUT_FAULT_BITS-1:0] flip;
+      wire                        input_err;
+
+`ifdef LMF_FAULT_INJECT
+      assign flip = (fault_en && fault_unit == UNIT_INPUT) ?
+          ({{(INPUT_FAULT_BITS - 1) {1'b0}}, 1'b1} << fault_select) : {INPUT_FAULT_BITS{1'b0}};
+`else
+      assign flip = {INPUT_FAULT_BITS{1'b0}};
+`endif
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg  <= 1'b0;
+          shadow_reg <= 1'b0;
+        end else begin
+          valid_reg  <= in_valid ^ flip[FLIP_IN_VALID];
+          shadow_reg <= in_valid ^ flip[FLIP_IN_SHADOW];
+        end
+      end
+
+      always @(posedge clk) begin
+        parity_reg <= (^{in_mode, in_q, in_qinv, in_meta}) ^ flip[FLIP_IN_PARITY];
+        mode_reg <= in_mode ^ flip[FLIP_IN_MODE];
+        a_reg <= in_a ^ flip[FLIP_IN_A+:WORD_WIDTH];
+        a_res_reg <= in_a_res ^ flip[FLIP_IN_A_RES+:RES_WIDTH];
+        b_reg <= in_b ^ flip[FLIP_IN_B+:WORD_WIDTH];
+        b_res_reg <= in_b_res ^ flip[FLIP_IN_B_RES+:RES_WIDTH];
+        w_reg <= in_w ^ flip[FLIP_IN_W+:WORD_WIDTH];
+        w_res_reg <= in_w_res ^ flip[FLIP_IN_W_RES+:RES_WIDTH];
+        q_reg <= in_q ^ flip[FLIP_IN_Q+:WORD_WIDTH];
+        qinv_reg <= in_qinv ^ flip[FLIP_IN_QINV+:WORD_WIDTH];
+        meta_reg <= in_meta ^ flip[FLIP_IN_META+:META_WIDTH];
+      end
+
+      assign input_err = (valid_reg ^ shadow_reg)
+          || ((^{mode_reg, q_reg, qinv_reg, meta_reg}) ^ parity_reg);
+
+      assign valid_input = valid_reg || shadow_reg;
+      assign mode_input = mode_reg;
+      assign a_input = a_reg;
+      assign a_res_input = a_res_reg;
+      assign b_input = b_reg;
+      assign b_res_input = b_res_reg;
+      assign w_input = w_reg;
+      assign w_res_input = w_res_reg;
+      assign q_input = q_reg;
+      assign first_meta_input = {input_err, mode_reg, q_reg, qinv_reg, meta_reg};
+    end else begin : g_direct
+      assign valid_input = in_valid;
+      assign mode_input = in_mode;
+      assign a_input = in_a;
+      assign a_res_input = in_a_res;
+      assign b_input = in_b;
+      assign b_res_input = in_b_res;
+      assign w_input = in_w;
+      assign w_res_input = in_w_res;
+      assign q_input = in_q;
+      assign first_meta_input = {in_mode, in_q, in_qinv, in_meta};
+    end
+  endgenerate
 
   // FIRST STAGE
   // Forward words pass through as a + 0 and b - 0, so every path goes through a checked unit.
-  assign inverse_first = (in_mode == MODE_INVERSE);
+  assign inverse_first = (mode_input == MODE_INVERSE);
 
   lmf_modadd #(
       .STAGES    (ADD_STAGES),
@@ -117,13 +230,13 @@ module lmf_bfly_r2 #(
       .fault_select  (fault_select),
       .fault_count   (unit_fault_count[UNIT_ADD_FIRST]),
 `endif
-      .in_valid      (in_valid),
-      .in_a          (in_a),
-      .in_a_res      (in_a_res),
-      .in_b          (inverse_first ? in_b : ZERO_WORD),
-      .in_b_res      (inverse_first ? in_b_res : ZERO_RES),
-      .in_q          (in_q),
-      .in_meta       ({in_mode, in_q, in_qinv, in_meta}),
+      .in_valid      (valid_input),
+      .in_a          (a_input),
+      .in_a_res      (a_res_input),
+      .in_b          (inverse_first ? b_input : ZERO_WORD),
+      .in_b_res      (inverse_first ? b_res_input : ZERO_RES),
+      .in_q          (q_input),
+      .in_meta       (first_meta_input),
       .out_valid     (add_first_valid),
       .out_result    (add_first_result),
       .out_result_res(add_first_result_res),
@@ -142,13 +255,13 @@ module lmf_bfly_r2 #(
       .fault_select  (fault_select),
       .fault_count   (unit_fault_count[UNIT_SUB_FIRST]),
 `endif
-      .in_valid      (in_valid),
-      .in_a          (inverse_first ? in_a : in_b),
-      .in_a_res      (inverse_first ? in_a_res : in_b_res),
-      .in_b          (inverse_first ? in_b : ZERO_WORD),
-      .in_b_res      (inverse_first ? in_b_res : ZERO_RES),
-      .in_q          (in_q),
-      .in_meta       ({in_w, in_w_res}),
+      .in_valid      (valid_input),
+      .in_a          (inverse_first ? a_input : b_input),
+      .in_a_res      (inverse_first ? a_res_input : b_res_input),
+      .in_b          (inverse_first ? b_input : ZERO_WORD),
+      .in_b_res      (inverse_first ? b_res_input : ZERO_RES),
+      .in_q          (q_input),
+      .in_meta       ({w_input, w_res_input}),
       .out_valid     (sub_first_valid),
       .out_result    (sub_first_result),
       .out_result_res(sub_first_result_res),
@@ -156,7 +269,8 @@ module lmf_bfly_r2 #(
       .out_err       (sub_first_err)
   );
 
-  assign {mode_first, q_first, qinv_first, meta_first} = add_first_meta;
+  assign {mode_first, q_first, qinv_first, meta_first} = add_first_meta[FIELDS_WIDTH-1:0];
+  assign input_err_first = (INPUT_STAGES == 1) && add_first_meta[FIRST_META_WIDTH-1];
   assign {w_first, w_res_first} = sub_first_meta;
 
   // MULTIPLIER
@@ -178,7 +292,7 @@ module lmf_bfly_r2 #(
       .in_q(q_first),
       .in_qinv(qinv_first),
       .in_meta({
-        add_first_err || sub_first_err,
+        add_first_err || sub_first_err || input_err_first,
         mode_first,
         q_first,
         add_first_result,

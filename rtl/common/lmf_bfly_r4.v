@@ -2,7 +2,7 @@
 `include "lmf_defs.vh"
 
 module lmf_bfly_r4 #(
-    parameter ADD_STAGES = 1,
+    parameter ADD_STAGES = 2,  // 1 is short of 400 MHz
     parameter META_WIDTH = 8
 ) (
     input  wire                   clk,
@@ -50,10 +50,12 @@ module lmf_bfly_r4 #(
   localparam RES_WIDTH = `LMF_RES_W;
   localparam MODE_INVERSE = 1'b1;
   localparam MUL_LATENCY = 9;  // lmf_modmul_lane
-  localparam R2_LATENCY = 2 * ADD_STAGES + MUL_LATENCY;
+  localparam FIRST_INPUT_STAGES = 1;
+  localparam SECOND_LATENCY = 2 * ADD_STAGES + MUL_LATENCY;
+  localparam FIRST_LATENCY = FIRST_INPUT_STAGES + SECOND_LATENCY;
   /* verilator lint_off UNUSEDPARAM */
   // The logic runs on valid and never reads this. It is kept for the bound checker.
-  localparam LATENCY = 2 * R2_LATENCY;
+  localparam LATENCY = FIRST_LATENCY + SECOND_LATENCY;
   /* verilator lint_on UNUSEDPARAM */
 
   // The first radix-2 pair carries the second-layer twiddles and the shared fields.
@@ -122,12 +124,14 @@ module lmf_bfly_r4 #(
 
   // FIRST LAYER
   // In both modes the second layer takes the two X outputs as one pair and the two Y outputs as
-  // the other, so the mode only swaps x1 with x2 here and z1 with z2 at the end.
+  // the other, so the mode only swaps x1 with x2 here and z1 with z2 at the end. The first layer
+  // registers its inputs to keep the port delay away from the adders and residue trees.
   assign inverse_first = (in_mode == MODE_INVERSE);
 
   lmf_bfly_r2 #(
-      .ADD_STAGES(ADD_STAGES),
-      .META_WIDTH(FIRST_A_META_WIDTH)
+      .INPUT_STAGES(FIRST_INPUT_STAGES),
+      .ADD_STAGES  (ADD_STAGES),
+      .META_WIDTH  (FIRST_A_META_WIDTH)
   ) u_first_a (
       .clk(clk),
       .rst_n(rst_n),
@@ -165,8 +169,9 @@ module lmf_bfly_r4 #(
   );
 
   lmf_bfly_r2 #(
-      .ADD_STAGES(ADD_STAGES),
-      .META_WIDTH(FIRST_B_META_WIDTH)
+      .INPUT_STAGES(FIRST_INPUT_STAGES),
+      .ADD_STAGES  (ADD_STAGES),
+      .META_WIDTH  (FIRST_B_META_WIDTH)
   ) u_first_b (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -13,13 +13,16 @@ module tb_bfly;
   localparam RANDOM_OPS = 1500;
   localparam SAMPLES_PER_UNIT = 6;
 `endif
-  localparam R4_UNITS = 20;
+  localparam FIRST_LAYER_UNITS = 6;  // the sixth is the input register
+  localparam SECOND_LAYER_UNITS = 5;
+  localparam R4_UNITS = 2 * FIRST_LAYER_UNITS + 2 * SECOND_LAYER_UNITS;
   localparam WATCHDOG_CYCLES = 400000;
   localparam MODE_FORWARD = 1'b0;
   localparam MODE_INVERSE = 1'b1;
   localparam [META_WIDTH-1:0] BUBBLE_META = {META_WIDTH{1'b1}};
 
-  // DUT 0 and 1 are radix-2 with one and two adder stages, DUT 2 is radix-4
+  // DUT 0 is radix-2 as the NTT unit builds it, DUT 1 radix-2 with an input register and two
+  // adder stages, DUT 2 radix-4
   localparam DUTS = 3;
   localparam R4 = 2;
 
@@ -113,8 +116,9 @@ module tb_bfly;
   );
 
   lmf_bfly_r2 #(
-      .ADD_STAGES(2),
-      .META_WIDTH(META_WIDTH)
+      .INPUT_STAGES(1),
+      .ADD_STAGES  (2),
+      .META_WIDTH  (META_WIDTH)
   ) u_r2_2 (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -143,7 +147,7 @@ module tb_bfly;
   );
 
   lmf_bfly_r4 #(
-      .ADD_STAGES(1),
+      .ADD_STAGES(2),
       .META_WIDTH(META_WIDTH)
   ) u_r4 (
       .clk         (clk),
@@ -507,8 +511,8 @@ module tb_bfly;
     for (prime = 0; prime < PRIMES; prime = prime + 1)
     q_inverse[prime] = find_q_inverse(primes[prime]);
     latency[0] = 11;
-    latency[1] = 13;
-    latency[R4] = 22;
+    latency[1] = 14;
+    latency[R4] = 27;
     words[0] = 2;
     words[1] = 2;
     words[R4] = 4;
@@ -536,7 +540,11 @@ module tb_bfly;
     campaign = 1'b1;
     for (unit = 0; unit < R4_UNITS; unit = unit + 1) begin
       // radix-2 instance in the upper two bits, unit within it in the lower three
-      fault_unit = (unit / 5) * 8 + unit % 5;
+      if (unit < 2 * FIRST_LAYER_UNITS)
+        fault_unit = (unit / FIRST_LAYER_UNITS) * 8 + unit % FIRST_LAYER_UNITS;
+      else
+        fault_unit = (2 + (unit - 2 * FIRST_LAYER_UNITS) / SECOND_LAYER_UNITS) * 8
+            + (unit - 2 * FIRST_LAYER_UNITS) % SECOND_LAYER_UNITS;
       for (sample = 0; sample < SAMPLES_PER_UNIT; sample = sample + 1) begin
         random_step(85);
         window_open = 1'b1;
