@@ -1,0 +1,31 @@
+bind lmf_scale_top lmf_scale_top_chk #(
+    .LANES(LANES),
+    .RESULT_DEPTH(RESULT_DEPTH),
+    .RESULT_COUNT_W(RESULT_COUNT_W)
+) u_lmf_scale_top_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .iss_ready         (iss_ready),
+    .cpl_valid         (cpl_valid),
+    .cpl_status        (cpl_status),
+    .kill_valid        (kill_valid),
+    .kill_ack          (kill_ack),
+    .xlt_req_valid     (xlt_req_valid),
+    .xlt_req_ready     (xlt_req_ready),
+    .xlt_req_fields    ({xlt_req_tag, xlt_req_opnd, xlt_req_limb, xlt_req_block}),
+    .req_valid         (req_valid),
+    .req_ready         (req_ready),
+    .req_write         ({spm_wr_req_write, spm_rd_req_write}),
+    .req_bank          (req_bank),
+    .req_page          (req_page),
+    .wr_wdata          (spm_wr_req_wdata),
+    .rsp_valid         (spm_rd_rsp_valid),
+    .back_valid        (read_back_valid),
+    .feed              (feed),
+    .feed_start        (feed_start),
+    .quarter           (quarter_reg),
+    .head_slot         (head_slot),
+    .slot_ready        (slot_ready),
+    .slot_halt         (slot_halt),
+    .reserved          (reserved_reg)
+);

@@ -1,0 +1,97 @@
+// Port handshakes, quarter feed and result-path bounds of the scaling unit.
+`include "lmf_defs.vh"
+
+module lmf_scale_top_chk #(
+    parameter LANES = 256,
+    parameter RESULT_DEPTH = 8,
+    parameter RESULT_COUNT_W = 4
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         iss_ready,
+    input wire                         cpl_valid,
+    input wire [    `LMF_STATUS_W-1:0] cpl_status,
+    input wire                         kill_valid,
+    input wire                         kill_ack,
+    input wire                         xlt_req_valid,
+    input wire                         xlt_req_ready,
+    input wire [                 22:0] xlt_req_fields,
+    input wire [                  1:0] req_valid,
+    input wire [                  1:0] req_ready,
+    input wire [                  1:0] req_write,
+    input wire [                  3:0] req_bank,
+    input wire [   2*`LMF_PAGE_W-1:0] req_page,
+    input wire [LANES*`LMF_LANE_W-1:0] wr_wdata,
+    input wire                         rsp_valid,
+    input wire                         back_valid,
+    input wire                         feed,
+    input wire                         feed_start,
+    input wire [                  1:0] quarter,
+    input wire                         head_slot,
+    input wire [                  1:0] slot_ready,
+    input wire [                  1:0] slot_halt,
+    input wire [   RESULT_COUNT_W-1:0] reserved
+);
+
+  reg running;
+
+  always @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  // HANDSHAKES
+  a_xlt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xlt_req_valid && !xlt_req_ready |=> xlt_req_valid && $stable(xlt_req_fields));
+
+  genvar port;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_port
+      a_request_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          req_valid[port] && !req_ready[port] |=> req_valid[port]
+          && $stable(req_bank[port*2+:2]) && $stable(req_page[port*`LMF_PAGE_W+:`LMF_PAGE_W]));
+
+      a_write_flag :
+      assert property (@(posedge clk) disable iff (!rst_n) req_write[port] == (port == 1));
+    end
+  endgenerate
+
+  a_write_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid[1] && !req_ready[1] |=> $stable(wr_wdata));
+
+  a_read_due :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == back_valid);
+
+  a_banks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(req_valid[0] && req_valid[1] && (req_bank[1:0] == req_bank[3:2])));
+
+  // FEED
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_start |-> slot_ready[head_slot] && !slot_halt[head_slot]);
+
+  a_quarters_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) feed && (quarter != 2'd3) |=> feed);
+
+  // RESULT PATH
+  a_reserve_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= RESULT_DEPTH);
+
+
+
+  // RESET AND COMPLETION
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !running |-> !iss_ready && !cpl_valid && !xlt_req_valid
+      && (req_valid == 2'b00));
+
+  a_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_status <= `LMF_ST_ABORTED);
+
+  a_ack_follows_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) running && kill_ack |-> $past(kill_valid));
+
+endmodule

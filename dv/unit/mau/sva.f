@@ -1,0 +1,13 @@
+dv/sva/lmf_fifo_chk.sv
+dv/sva/lmf_fifo_bind.sv
+dv/sva/lmf_modmul_lane_chk.sv
+dv/sva/lmf_modmul_lane_bind.sv
+dv/sva/lmf_modadd_chk.sv
+dv/sva/lmf_modadd_bind.sv
+dv/sva/lmf_mau_top_chk.sv
+dv/sva/lmf_mau_stream_chk.sv
+dv/sva/lmf_mau_rowq_chk.sv
+dv/sva/lmf_mau_results_chk.sv
+dv/sva/lmf_mau_slots_chk.sv
+dv/sva/lmf_mau_bind.sv
+dv/sva/lmf_mau_stream_bind.sv

@@ -1,0 +1,7 @@
+dv/sva/lmf_mau_top_chk.sv
+dv/sva/lmf_mau_stream_chk.sv
+dv/sva/lmf_mau_rowq_chk.sv
+dv/sva/lmf_mau_results_chk.sv
+dv/sva/lmf_mau_slots_chk.sv
+dv/sva/lmf_mau_bind.sv
+dv/sva/lmf_mau_stream_bind.sv

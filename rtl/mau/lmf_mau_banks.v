@@ -1,0 +1,37 @@
+// Keeps a unit's own scratchpad streams on different banks, lower stream index first.
+`include "lmf_defs.vh"
+
+module lmf_mau_banks #(
+    parameter STREAMS = 4
+) (
+    input  wire [            STREAMS-1:0] held,       // request stays up next cycle
+    input  wire [STREAMS*`LMF_BANK_W-1:0] held_bank,
+    input  wire [            STREAMS-1:0] want,       // stream could raise a new request
+    input  wire [STREAMS*`LMF_BANK_W-1:0] want_bank,
+    output reg  [            STREAMS-1:0] allow
+);
+
+  localparam BANKS = `LMF_BANKS;
+  localparam BANK_W = `LMF_BANK_W;
+
+  reg [BANKS-1:0] taken;
+  integer stream;
+
+  // A held request cannot move, so its bank is taken first. New requests then claim banks in
+  // stream order, which lets a stream that falls in step with another slip by one row.
+  always @* begin
+    taken = {BANKS{1'b0}};
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+      if (held[stream]) begin
+        taken[held_bank[stream*BANK_W+:BANK_W]] = 1'b1;
+      end
+    end
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+      allow[stream] = !taken[want_bank[stream*BANK_W+:BANK_W]];
+      if (want[stream] && allow[stream]) begin
+        taken[want_bank[stream*BANK_W+:BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,180 @@
+// One MAU lane, a checked Montgomery multiply followed by a checked modular add.
+`include "lmf_defs.vh"
+
+module lmf_mau_lane (
+    input wire        clk,
+    input wire        rst_n,
+`ifdef LMF_FAULT_INJECT
+    input wire        fault_en,
+    input wire        fault_unit,   // 0 multiplier, 1 adder
+    input wire [15:0] fault_select,
+`endif
+
+    input wire                   in_valid,
+    input wire [`LMF_LANE_W-1:0] in_a,            // {poison, residue, word}
+    input wire [`LMF_LANE_W-1:0] in_b,
+    input wire [`LMF_LANE_W-1:0] in_c,
+    input wire                   in_swap,         // multiply b instead of a
+    input wire [            1:0] in_mul_sel,
+    input wire [            2:0] in_add_sel,
+    input wire                   in_use_b,
+    input wire                   in_use_c,
+    input wire [`LMF_WORD_W-1:0] in_q,
+    input wire [`LMF_WORD_W-1:0] in_qinv,
+    input wire [`LMF_WORD_W-1:0] in_cnst,
+    input wire [ `LMF_RES_W-1:0] in_cnst_res,
+    input wire [`LMF_WORD_W-1:0] in_one,          // 2^32 mod q
+    input wire [ `LMF_RES_W-1:0] in_one_res,
+    input wire [`LMF_WORD_W-1:0] in_neg_one,      // q - (2^32 mod q)
+    input wire [ `LMF_RES_W-1:0] in_neg_one_res,
+    input wire [`LMF_WORD_W-1:0] add_q,           // modulus of the word now leaving the multiplier
+
+    output wire                   out_valid,
+    output wire [`LMF_LANE_W-1:0] out_word,
+    output wire                   out_err
+);
+
+  localparam WORD_W = `LMF_WORD_W;
+  localparam RES_W = `LMF_RES_W;
+  localparam LANE_W = `LMF_LANE_W;
+  localparam META_W = 1 + RES_W + WORD_W;  // poison, then the addend and its residue
+
+  // MULTIPLIER OPERAND B, the b operand for any other code
+  localparam [1:0] MUL_CNST = 2'd1;
+  localparam [1:0] MUL_ONE = 2'd2;
+  localparam [1:0] MUL_NEG_ONE = 2'd3;
+
+  // ADDEND, zero for any other code
+  localparam [2:0] ADD_A = 3'd1;
+  localparam [2:0] ADD_B = 3'd2;
+  localparam [2:0] ADD_C = 3'd3;
+  localparam [2:0] ADD_CNST = 3'd4;
+
+  reg  [WORD_W-1:0] mul_b;
+  reg  [ RES_W-1:0] mul_b_res;
+  reg  [WORD_W-1:0] addend;
+  reg  [ RES_W-1:0] addend_res;
+  wire [WORD_W-1:0] mul_a;
+  wire [ RES_W-1:0] mul_a_res;
+  wire              poison;
+  wire [META_W-1:0] mul_meta;
+  wire              mul_valid;
+  wire [WORD_W-1:0] product;
+  wire [ RES_W-1:0] product_res;
+  wire [META_W-1:0] mul_meta_out;
+  wire              mul_err;
+  wire [       1:0] add_meta_out;
+  wire [WORD_W-1:0] sum;
+  wire [ RES_W-1:0] sum_res;
+  wire              add_err;
+
+  // OPERAND SELECT
+  assign mul_a = in_swap ? in_b[WORD_W-1:0] : in_a[WORD_W-1:0];
+  assign mul_a_res = in_swap ? in_b[WORD_W+:RES_W] : in_a[WORD_W+:RES_W];
+
+  always @* begin
+    case (in_mul_sel)
+      MUL_CNST: begin
+        mul_b     = in_cnst;
+        mul_b_res = in_cnst_res;
+      end
+      MUL_ONE: begin
+        mul_b     = in_one;
+        mul_b_res = in_one_res;
+      end
+      MUL_NEG_ONE: begin
+        mul_b     = in_neg_one;
+        mul_b_res = in_neg_one_res;
+      end
+      default: begin
+        mul_b     = in_b[WORD_W-1:0];
+        mul_b_res = in_b[WORD_W+:RES_W];
+      end
+    endcase
+  end
+
+  always @* begin
+    case (in_add_sel)
+      ADD_A: begin
+        addend     = in_a[WORD_W-1:0];
+        addend_res = in_a[WORD_W+:RES_W];
+      end
+      ADD_B: begin
+        addend     = in_b[WORD_W-1:0];
+        addend_res = in_b[WORD_W+:RES_W];
+      end
+      ADD_C: begin
+        addend     = in_c[WORD_W-1:0];
+        addend_res = in_c[WORD_W+:RES_W];
+      end
+      ADD_CNST: begin
+        addend     = in_cnst;
+        addend_res = in_cnst_res;
+      end
+      default: begin
+        addend     = {WORD_W{1'b0}};
+        addend_res = {RES_W{1'b0}};
+      end
+    endcase
+  end
+
+  assign poison   = in_a[LANE_W-1] || (in_use_b && in_b[LANE_W-1]) || (in_use_c && in_c[LANE_W-1]);
+  assign mul_meta = {poison, addend_res, addend};
+
+  // MULTIPLY
+  // The addend rides in the multiplier's meta field, whose parity covers it on the way.
+  lmf_modmul_lane #(
+      .META_WIDTH(META_W)
+  ) u_mul (
+      .clk         (clk),
+      .rst_n       (rst_n),
+`ifdef LMF_FAULT_INJECT
+      .fault_en    (fault_en && !fault_unit),
+      .fault_select(fault_select),
+      .fault_count (),
+`endif
+      .in_valid    (in_valid),
+      .in_a        (mul_a),
+      .in_a_res    (mul_a_res),
+      .in_b        (mul_b),
+      .in_b_res    (mul_b_res),
+      .in_q        (in_q),
+      .in_qinv     (in_qinv),
+      .in_meta     (mul_meta),
+      .out_valid   (mul_valid),
+      .out_p       (product),
+      .out_p_res   (product_res),
+      .out_meta    (mul_meta_out),
+      .out_err     (mul_err)
+  );
+
+  // ADD
+  lmf_modadd #(
+      .STAGES    (1),
+      .META_WIDTH(2)
+  ) u_add (
+      .clk           (clk),
+      .rst_n         (rst_n),
+`ifdef LMF_FAULT_INJECT
+      .fault_en      (fault_en && fault_unit),
+      .fault_select  (fault_select),
+      .fault_count   (),
+`endif
+      .in_valid      (mul_valid),
+      .in_a          (product),
+      .in_a_res      (product_res),
+      .in_b          (mul_meta_out[WORD_W-1:0]),
+      .in_b_res      (mul_meta_out[WORD_W+:RES_W]),
+      .in_q          (add_q),
+      .in_meta       ({mul_meta_out[META_W-1], mul_err}),
+      .out_valid     (out_valid),
+      .out_result    (sum),
+      .out_result_res(sum_res),
+      .out_meta      (add_meta_out),
+      .out_err       (add_err)
+  );
+
+  assign out_word = {add_meta_out[1], sum_res, sum};
+  assign out_err  = add_err || (out_valid && add_meta_out[0]);
+
+endmodule

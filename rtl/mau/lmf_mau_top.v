@@ -1,0 +1,557 @@
+// Modular arithmetic unit, LANES lanes of element-wise arithmetic on scratchpad limbs.
+`include "lmf_defs.vh"
+
+module lmf_mau_top #(
+    parameter LANES = 256
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+`ifdef LMF_FAULT_INJECT
+    input wire                     fault_en,
+    input wire [$clog2(LANES)-1:0] fault_lane,
+    input wire                     fault_unit,
+    input wire [             15:0] fault_select,
+`endif
+
+    // issue and completion
+    input  wire                     iss_valid,
+    output wire                     iss_ready,
+    input  wire [   `LMF_UOP_W-1:0] iss_uop,
+    input  wire [   `LMF_TAG_W-1:0] iss_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A reissue reads the same sources and gets the same destination pages, so it runs as issued.
+    input  wire                     iss_retry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                     cpl_valid,
+    output wire [   `LMF_TAG_W-1:0] cpl_tag,
+    output wire [`LMF_STATUS_W-1:0] cpl_status,
+
+    // translation
+    output wire                                    xlt_req_valid,
+    input  wire                                    xlt_req_ready,
+    output wire [                  `LMF_TAG_W-1:0] xlt_req_tag,
+    output wire [                 `LMF_OPND_W-1:0] xlt_req_opnd,
+    output wire [                  `LMF_CNT_W-1:0] xlt_req_limb,
+    output wire [            `LMF_BLOCK_IDX_W-1:0] xlt_req_block,
+    input  wire                                    xlt_rsp_valid,
+    input  wire [`LMF_BLOCK_PAGES*`LMF_PAGE_W-1:0] xlt_rsp_pages,
+    input  wire                                    xlt_rsp_err,
+
+    // scratchpad read ports (SPM_P_MAU_RD0, RD1, RD2)
+    output wire                         spm_rd0_req_valid,
+    input  wire                         spm_rd0_req_ready,
+    output wire                         spm_rd0_req_write,
+    output wire [      `LMF_BANK_W-1:0] spm_rd0_req_bank,
+    output wire [      `LMF_PAGE_W-1:0] spm_rd0_req_page,
+    input  wire                         spm_rd0_rsp_valid,
+    input  wire [LANES*`LMF_LANE_W-1:0] spm_rd0_rsp_rdata,
+    output wire                         spm_rd1_req_valid,
+    input  wire                         spm_rd1_req_ready,
+    output wire                         spm_rd1_req_write,
+    output wire [      `LMF_BANK_W-1:0] spm_rd1_req_bank,
+    output wire [      `LMF_PAGE_W-1:0] spm_rd1_req_page,
+    input  wire                         spm_rd1_rsp_valid,
+    input  wire [LANES*`LMF_LANE_W-1:0] spm_rd1_rsp_rdata,
+    output wire                         spm_rd2_req_valid,
+    input  wire                         spm_rd2_req_ready,
+    output wire                         spm_rd2_req_write,
+    output wire [      `LMF_BANK_W-1:0] spm_rd2_req_bank,
+    output wire [      `LMF_PAGE_W-1:0] spm_rd2_req_page,
+    input  wire                         spm_rd2_rsp_valid,
+    input  wire [LANES*`LMF_LANE_W-1:0] spm_rd2_rsp_rdata,
+
+    // scratchpad write port (SPM_P_MAU_WR)
+    output wire                         spm_wr_req_valid,
+    input  wire                         spm_wr_req_ready,
+    output wire                         spm_wr_req_write,
+    output wire [      `LMF_BANK_W-1:0] spm_wr_req_bank,
+    output wire [      `LMF_PAGE_W-1:0] spm_wr_req_page,
+    output wire [            LANES-1:0] spm_wr_req_wen,
+    output wire [LANES*`LMF_LANE_W-1:0] spm_wr_req_wdata,
+    input  wire                         spm_wr_err,
+
+    // context kill
+    input  wire                  kill_valid,
+    input  wire [`LMF_CTX_W-1:0] kill_ctx,
+    output wire                  kill_ack
+);
+
+  localparam WORD_W = `LMF_WORD_W;
+  localparam RES_W = `LMF_RES_W;
+  localparam LANE_W = `LMF_LANE_W;
+  localparam LOGN_W = `LMF_LOGN_W;
+  localparam CNT_W = `LMF_CNT_W;
+  localparam TAG_W = `LMF_TAG_W;
+  localparam BANK_W = `LMF_BANK_W;
+  localparam PAGE_W = `LMF_PAGE_W;
+  localparam ROW_W = LANES * LANE_W;
+  localparam SLOTS = 2;
+  localparam MUL_SEL_W = 2;
+  localparam ADD_SEL_W = 3;
+  localparam BACK_TAG_W = 2;  // slot, and a limb bit the unit does not use
+  localparam STREAMS = 4;  // SRC0, SRC1, SRC2 reads and the DST write
+  localparam READS = 3;
+  localparam WRITER = 3;
+  localparam READ_DEPTH = 8;  // covers request to use at one row per cycle
+  localparam RESULT_DEPTH = 16;  // covers the lanes and the write request
+  localparam LANE_LATENCY = `LMF_MUL_LATENCY + 1;
+  localparam READ_COUNT_W = $clog2(READ_DEPTH + 1);
+  localparam RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
+  localparam [RESULT_COUNT_W-1:0] RESULT_ONE = 1;
+  localparam [RESULT_COUNT_W-1:0] RESULT_LIMIT = RESULT_DEPTH;
+  localparam [READ_COUNT_W-1:0] READ_ZERO = 0;
+  localparam [RESULT_COUNT_W-1:0] RESULT_ZERO = 0;
+
+  // CONTROL
+  wire new_valid;
+  wire new_slot;
+  wire new_halt;
+  wire [3:0] new_use;
+  wire [LOGN_W-1:0] new_rows_log;
+  wire [CNT_W-1:0] new_last_limb;
+  wire [TAG_W-1:0] new_tag;
+  wire [1:0] slot_valid;
+  wire slot_older;
+  wire [1:0] slot_halt;
+  wire [1:0] slot_ready;
+  wire [2*LOGN_W-1:0] slot_rows_log;
+  wire [2*CNT_W-1:0] slot_last_limb;
+  wire [2*TAG_W-1:0] slot_tag;
+  wire [1:0] slot_use_b;
+  wire [1:0] slot_use_c;
+  wire [1:0] slot_swap;
+  wire [3:0] slot_mul_sel;
+  wire [5:0] slot_add_sel;
+  wire [2*WORD_W-1:0] slot_q;
+  wire [2*WORD_W-1:0] slot_qinv;
+  wire [2*WORD_W-1:0] slot_cnst;
+  wire [2*RES_W-1:0] slot_cnst_res;
+  wire [2*WORD_W-1:0] slot_one;
+  wire [2*RES_W-1:0] slot_one_res;
+  wire [2*WORD_W-1:0] slot_neg_one;
+  wire [2*RES_W-1:0] slot_neg_one_res;
+  reg [1:0] streams_fin;
+  reg [1:0] busy;
+  reg [1:0] set_residue;
+  reg [1:0] set_uncorr;
+  reg [1:0] set_fatal;
+
+  // STREAMS
+  wire [STREAMS-1:0] xlt_want;
+  wire [STREAMS-1:0] xlt_urgent;
+  wire [STREAMS*TAG_W-1:0] xlt_want_tag;
+  wire [STREAMS*`LMF_OPND_W-1:0] xlt_want_opnd;
+  wire [STREAMS*CNT_W-1:0] xlt_want_limb;
+  wire [STREAMS*`LMF_BLOCK_IDX_W-1:0] xlt_want_block;
+  wire [STREAMS-1:0] xlt_grant;
+  wire [STREAMS-1:0] xlt_answer;
+  wire [STREAMS-1:0] raise_want;
+  wire [STREAMS*BANK_W-1:0] raise_bank;
+  wire [STREAMS-1:0] raise_allow;
+  wire [STREAMS-1:0] held;
+  wire [STREAMS*BANK_W-1:0] req_bank;
+  wire [STREAMS*PAGE_W-1:0] req_page;
+  wire [STREAMS-1:0] req_valid;
+  wire [STREAMS-1:0] req_ready;
+  wire [STREAMS-1:0] granted;
+  wire [STREAMS-1:0] back_valid;
+  wire [BACK_TAG_W*STREAMS-1:0] back_tag;
+  wire [SLOTS*STREAMS-1:0] stream_fin;
+  wire [SLOTS*STREAMS-1:0] stream_busy;
+  wire [STREAMS-1:0] xlt_fault;
+  wire [STREAMS-1:0] xlt_fault_slot;
+  wire [STREAMS-1:0] release_row;
+  wire [STREAMS-1:0] stream_current;
+  wire write_data_ok;
+  wire writer_slot;
+
+  // READ BUFFERS
+  wire [READS*ROW_W-1:0] rsp_rdata;
+  wire [READS-1:0] rsp_valid;
+  wire [READS-1:0] head_valid;
+  wire [READS-1:0] head_slot;
+  wire [READS*ROW_W-1:0] head_data;
+  wire [READS-1:0] take;
+  wire [READS-1:0] drop;
+  wire [SLOTS*READS*READ_COUNT_W-1:0] read_slot_count;
+
+  // LANES AND RESULTS
+  wire fire;
+  wire fire_slot;
+  reg [LANE_LATENCY-1:0] row_valid_reg;
+  reg [LANE_LATENCY-1:0] row_slot_reg;
+  reg [RESULT_COUNT_W-1:0] reserved_reg;
+  wire [LANES-1:0] lane_valid;
+  wire [LANES-1:0] lane_err;
+  wire [LANES-1:0] lane_poison;
+  wire [ROW_W-1:0] lane_words;
+  wire out_valid;
+  wire out_slot;
+  wire out_err;
+  wire out_poison;
+  wire [ROW_W-1:0] result_data;
+  wire result_take;
+  wire [2*RESULT_COUNT_W-1:0] result_slot_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [READS-1:0] read_store_ready;  // read credits keep the buffers from filling
+  wire [READS*READ_COUNT_W-1:0] read_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer stage;
+  integer stream;
+  integer slot;
+  genvar index;
+  genvar lane;
+
+  // OPERATION SLOTS
+  lmf_mau_ctrl #(
+      .LANES(LANES)
+  ) u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .iss_valid       (iss_valid),
+      .iss_ready       (iss_ready),
+      .iss_uop         (iss_uop),
+      .iss_tag         (iss_tag),
+      .cpl_valid       (cpl_valid),
+      .cpl_tag         (cpl_tag),
+      .cpl_status      (cpl_status),
+      .kill_valid      (kill_valid),
+      .kill_ctx        (kill_ctx),
+      .kill_ack        (kill_ack),
+      .new_valid       (new_valid),
+      .new_slot        (new_slot),
+      .new_halt        (new_halt),
+      .new_use         (new_use),
+      .new_rows_log    (new_rows_log),
+      .new_last_limb   (new_last_limb),
+      .new_tag         (new_tag),
+      .slot_valid      (slot_valid),
+      .slot_older      (slot_older),
+      .slot_halt       (slot_halt),
+      .slot_ready      (slot_ready),
+      .slot_rows_log   (slot_rows_log),
+      .slot_last_limb  (slot_last_limb),
+      .slot_tag        (slot_tag),
+      .slot_use_b      (slot_use_b),
+      .slot_use_c      (slot_use_c),
+      .slot_swap       (slot_swap),
+      .slot_mul_sel    (slot_mul_sel),
+      .slot_add_sel    (slot_add_sel),
+      .slot_q          (slot_q),
+      .slot_qinv       (slot_qinv),
+      .slot_cnst       (slot_cnst),
+      .slot_cnst_res   (slot_cnst_res),
+      .slot_one        (slot_one),
+      .slot_one_res    (slot_one_res),
+      .slot_neg_one    (slot_neg_one),
+      .slot_neg_one_res(slot_neg_one_res),
+      .streams_fin     (streams_fin),
+      .busy            (busy),
+      .set_residue     (set_residue),
+      .set_uncorr      (set_uncorr),
+      .set_fatal       (set_fatal)
+  );
+
+  // STREAMS
+  assign req_ready = {spm_wr_req_ready, spm_rd2_req_ready, spm_rd1_req_ready, spm_rd0_req_ready};
+
+  generate
+    for (index = 0; index < STREAMS; index = index + 1) begin : g_stream
+      localparam [`LMF_OPND_W-1:0] OPND = (index == 0) ?
+      `LMF_OPND_SRC0
+      : (index == 1) ? `LMF_OPND_SRC1 : (index == 2) ? `LMF_OPND_SRC2 : `LMF_OPND_DST;
+
+      lmf_mau_stream #(
+          .WRITE  (index == WRITER),
+          .OPND   (OPND),
+          .CREDITS(READ_DEPTH),
+          .EXTRA_W(1)
+      ) u_stream (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .slot_valid    (slot_valid),
+          .slot_older    (slot_older),
+          .slot_halt     (slot_halt),
+          .slot_rows_log (slot_rows_log),
+          .slot_last_limb(slot_last_limb),
+          .slot_fixed    (2'b00),
+          .slot_tag      (slot_tag),
+          .new_valid     (new_valid),
+          .new_slot      (new_slot),
+          .new_use       (new_use[index]),
+          .new_halt      (new_halt),
+          .new_rows_log  (new_rows_log),
+          .new_last_limb (new_last_limb),
+          .new_tag       (new_tag),
+          .xlt_want      (xlt_want[index]),
+          .xlt_urgent    (xlt_urgent[index]),
+          .xlt_tag       (xlt_want_tag[index*TAG_W+:TAG_W]),
+          .xlt_opnd      (xlt_want_opnd[index*`LMF_OPND_W+:`LMF_OPND_W]),
+          .xlt_limb      (xlt_want_limb[index*CNT_W+:CNT_W]),
+          .xlt_block     (xlt_want_block[index*`LMF_BLOCK_IDX_W+:`LMF_BLOCK_IDX_W]),
+          .xlt_grant     (xlt_grant[index]),
+          .xlt_answer    (xlt_answer[index]),
+          .xlt_pages     (xlt_rsp_pages),
+          .xlt_err       (xlt_rsp_err),
+          .raise_want    (raise_want[index]),
+          .raise_bank    (raise_bank[index*BANK_W+:BANK_W]),
+          .raise_allow   (raise_allow[index]),
+          .held          (held[index]),
+          .data_ok       ((index == WRITER) ? write_data_ok : 1'b0),
+          .release_row   (release_row[index]),
+          .req_valid     (req_valid[index]),
+          .req_ready     (req_ready[index]),
+          .req_bank      (req_bank[index*BANK_W+:BANK_W]),
+          .req_page      (req_page[index*PAGE_W+:PAGE_W]),
+          .granted       (granted[index]),
+          .back_valid    (back_valid[index]),
+          .back_tag      (back_tag[index*BACK_TAG_W+:BACK_TAG_W]),
+          .current       (stream_current[index]),
+          .fin           (stream_fin[index*SLOTS+:SLOTS]),
+          .busy          (stream_busy[index*SLOTS+:SLOTS]),
+          .xlt_fault     (xlt_fault[index]),
+          .xlt_fault_slot(xlt_fault_slot[index])
+      );
+    end
+  endgenerate
+
+  assign writer_slot = stream_current[WRITER];
+
+  lmf_mau_xlt #(
+      .STREAMS(STREAMS)
+  ) u_xlt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .want         (xlt_want),
+      .urgent       (xlt_urgent),
+      .want_tag     (xlt_want_tag),
+      .want_opnd    (xlt_want_opnd),
+      .want_limb    (xlt_want_limb),
+      .want_block   (xlt_want_block),
+      .grant        (xlt_grant),
+      .answer       (xlt_answer),
+      .xlt_req_valid(xlt_req_valid),
+      .xlt_req_ready(xlt_req_ready),
+      .xlt_req_tag  (xlt_req_tag),
+      .xlt_req_opnd (xlt_req_opnd),
+      .xlt_req_limb (xlt_req_limb),
+      .xlt_req_block(xlt_req_block),
+      .xlt_rsp_valid(xlt_rsp_valid)
+  );
+
+  lmf_mau_banks #(
+      .STREAMS(STREAMS)
+  ) u_banks (
+      .held     (held),
+      .held_bank(req_bank),
+      .want     (raise_want),
+      .want_bank(raise_bank),
+      .allow    (raise_allow)
+  );
+
+  // SCRATCHPAD PORTS
+  assign spm_rd0_req_valid = req_valid[0];
+  assign spm_rd0_req_write = 1'b0;
+  assign spm_rd0_req_bank  = req_bank[0*BANK_W+:BANK_W];
+  assign spm_rd0_req_page  = req_page[0*PAGE_W+:PAGE_W];
+  assign spm_rd1_req_valid = req_valid[1];
+  assign spm_rd1_req_write = 1'b0;
+  assign spm_rd1_req_bank  = req_bank[1*BANK_W+:BANK_W];
+  assign spm_rd1_req_page  = req_page[1*PAGE_W+:PAGE_W];
+  assign spm_rd2_req_valid = req_valid[2];
+  assign spm_rd2_req_write = 1'b0;
+  assign spm_rd2_req_bank  = req_bank[2*BANK_W+:BANK_W];
+  assign spm_rd2_req_page  = req_page[2*PAGE_W+:PAGE_W];
+  assign spm_wr_req_valid  = req_valid[WRITER];
+  assign spm_wr_req_write  = 1'b1;
+  assign spm_wr_req_bank   = req_bank[WRITER*BANK_W+:BANK_W];
+  assign spm_wr_req_page   = req_page[WRITER*PAGE_W+:PAGE_W];
+  assign spm_wr_req_wen    = {LANES{1'b1}};
+  assign spm_wr_req_wdata  = result_data;
+
+  // READ BUFFERS
+  // A row due from the scratchpad is taken into the buffer by the stream's own count of its
+  // grants, so a row can never be lost, and the port's valid is only compared with it.
+  assign rsp_rdata = {spm_rd2_rsp_rdata, spm_rd1_rsp_rdata, spm_rd0_rsp_rdata};
+  assign rsp_valid = {spm_rd2_rsp_valid, spm_rd1_rsp_valid, spm_rd0_rsp_valid};
+
+  generate
+    for (index = 0; index < READS; index = index + 1) begin : g_read
+      lmf_mau_rowq #(
+          .WORDS (LANES),
+          .WORD_W(LANE_W),
+          .TAG_W (1),
+          .DEPTH (READ_DEPTH),
+          .BYPASS(1)
+      ) u_buffer (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .push_valid (back_valid[index]),
+          .push_tag   (back_tag[index*BACK_TAG_W]),
+          .push_data  (rsp_rdata[index*ROW_W+:ROW_W]),
+          .head_valid (head_valid[index]),
+          .head_tag   (head_slot[index]),
+          .head_data  (head_data[index*ROW_W+:ROW_W]),
+          .take       (take[index]),
+          .store_ready(read_store_ready[index]),
+          .count      (read_count[index*READ_COUNT_W+:READ_COUNT_W]),
+          .slot_count (read_slot_count[index*SLOTS*READ_COUNT_W+:SLOTS*READ_COUNT_W])
+      );
+
+      assign drop[index] = head_valid[index] && slot_halt[head_slot[index]];
+      assign release_row[index] = take[index];
+    end
+  endgenerate
+
+  assign release_row[WRITER] = 1'b0;
+
+  // FIRE
+  // A row enters the lanes when every operand it needs is at the head of its buffer (or arriving
+  // from the scratchpad) and the result queue has room for it.
+  assign fire_slot = head_slot[0];
+  assign fire = head_valid[0] && !slot_halt[fire_slot] && slot_ready[fire_slot]
+      && (!slot_use_b[fire_slot] || (head_valid[1] && (head_slot[1] == fire_slot)))
+      && (!slot_use_c[fire_slot] || (head_valid[2] && (head_slot[2] == fire_slot)))
+      && (reserved_reg < RESULT_LIMIT);
+
+  assign take[0] = fire || drop[0];
+  assign take[1] = (fire && slot_use_b[fire_slot]) || drop[1];
+  assign take[2] = (fire && slot_use_c[fire_slot]) || drop[2];
+
+  // LANES
+`ifdef LMF_FAULT_INJECT
+  wire [LANES-1:0] lane_fault;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_fault
+      assign lane_fault[lane] = fault_en && (fault_lane == lane);
+    end
+  endgenerate
+`endif
+
+  wire [WORD_W-1:0] add_q = slot_q[row_slot_reg[LANE_LATENCY-2]*WORD_W+:WORD_W];
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      lmf_mau_lane u_lane (
+          .clk           (clk),
+          .rst_n         (rst_n),
+`ifdef LMF_FAULT_INJECT
+          .fault_en      (lane_fault[lane]),
+          .fault_unit    (fault_unit),
+          .fault_select  (fault_select),
+`endif
+          .in_valid      (fire),
+          .in_a          (head_data[(0*LANES+lane)*LANE_W+:LANE_W]),
+          .in_b          (head_data[(1*LANES+lane)*LANE_W+:LANE_W]),
+          .in_c          (head_data[(2*LANES+lane)*LANE_W+:LANE_W]),
+          .in_swap       (slot_swap[fire_slot]),
+          .in_mul_sel    (slot_mul_sel[fire_slot*MUL_SEL_W+:MUL_SEL_W]),
+          .in_add_sel    (slot_add_sel[fire_slot*ADD_SEL_W+:ADD_SEL_W]),
+          .in_use_b      (slot_use_b[fire_slot]),
+          .in_use_c      (slot_use_c[fire_slot]),
+          .in_q          (slot_q[fire_slot*WORD_W+:WORD_W]),
+          .in_qinv       (slot_qinv[fire_slot*WORD_W+:WORD_W]),
+          .in_cnst       (slot_cnst[fire_slot*WORD_W+:WORD_W]),
+          .in_cnst_res   (slot_cnst_res[fire_slot*RES_W+:RES_W]),
+          .in_one        (slot_one[fire_slot*WORD_W+:WORD_W]),
+          .in_one_res    (slot_one_res[fire_slot*RES_W+:RES_W]),
+          .in_neg_one    (slot_neg_one[fire_slot*WORD_W+:WORD_W]),
+          .in_neg_one_res(slot_neg_one_res[fire_slot*RES_W+:RES_W]),
+          .add_q         (add_q),
+          .out_valid     (lane_valid[lane]),
+          .out_word      (lane_words[lane*LANE_W+:LANE_W]),
+          .out_err       (lane_err[lane])
+      );
+
+      assign lane_poison[lane] = lane_words[lane*LANE_W+LANE_W-1];
+    end
+  endgenerate
+
+  // ROW PIPE
+  // The slot of each row in the lanes, for the adder's modulus and for the result queue.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid_reg <= {LANE_LATENCY{1'b0}};
+    end else begin
+      row_valid_reg <= {row_valid_reg[LANE_LATENCY-2:0], fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    row_slot_reg <= {row_slot_reg[LANE_LATENCY-2:0], fire_slot};
+  end
+
+  assign out_valid = row_valid_reg[LANE_LATENCY-1];
+  assign out_slot = row_slot_reg[LANE_LATENCY-1];
+  assign out_err = out_valid && ((|lane_err) || !(&lane_valid));
+  assign out_poison = out_valid && (|lane_poison);
+
+  // RESULT QUEUE
+  lmf_mau_results #(
+      .WORDS (LANES),
+      .WORD_W(LANE_W),
+      .DEPTH (RESULT_DEPTH)
+  ) u_result (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (out_valid),
+      .push_slot     (out_slot),
+      .push_data     (lane_words),
+      .slot_valid    (slot_valid),
+      .slot_older    (slot_older),
+      .slot_halt     (slot_halt),
+      .writer_slot   (writer_slot),
+      .writer_holds  (req_valid[WRITER]),
+      .writer_granted(granted[WRITER]),
+      .data_ok       (write_data_ok),
+      .head_data     (result_data),
+      .take          (result_take),
+      .slot_count    (result_slot_count)
+  );
+
+  // RESULT RESERVATION
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_reg <= {RESULT_COUNT_W{1'b0}};
+    end else begin
+      case ({
+        fire, result_take
+      })
+        2'b10:   reserved_reg <= reserved_reg + RESULT_ONE;
+        2'b01:   reserved_reg <= reserved_reg - RESULT_ONE;
+        default: ;
+      endcase
+    end
+  end
+
+  // SLOT STATUS
+  always @* begin
+    set_residue = 2'b00;
+    set_uncorr  = 2'b00;
+    set_fatal   = 2'b00;
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      streams_fin[slot] = 1'b1;
+      busy[slot] = (result_slot_count[slot*RESULT_COUNT_W+:RESULT_COUNT_W] != RESULT_ZERO);
+      for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+        streams_fin[slot] = streams_fin[slot] && stream_fin[stream*SLOTS+slot];
+        busy[slot] = busy[slot] || stream_busy[stream*SLOTS+slot];
+        if (xlt_fault[stream] && (xlt_fault_slot[stream] == slot[0])) set_fatal[slot] = 1'b1;
+      end
+      for (stream = 0; stream < READS; stream = stream + 1) begin
+        if (read_slot_count[(stream*SLOTS+slot)*READ_COUNT_W+:READ_COUNT_W] != READ_ZERO)
+          busy[slot] = 1'b1;
+        if (back_valid[stream] && !rsp_valid[stream] && (back_tag[stream*BACK_TAG_W] == slot[0]))
+          set_residue[slot] = 1'b1;
+      end
+      for (stage = 0; stage < LANE_LATENCY; stage = stage + 1) begin
+        if (row_valid_reg[stage] && (row_slot_reg[stage] == slot[0])) busy[slot] = 1'b1;
+      end
+      if (out_err && (out_slot == slot[0])) set_residue[slot] = 1'b1;
+      if (out_poison && (out_slot == slot[0])) set_uncorr[slot] = 1'b1;
+      if (back_valid[WRITER] && spm_wr_err && (back_tag[WRITER*BACK_TAG_W] == slot[0]))
+        set_residue[slot] = 1'b1;
+    end
+  end
+
+endmodule
