@@ -1,0 +1,134 @@
+bind lmf_mmu_top lmf_mmu_top_chk #(
+    .PAGES(PAGES),
+    .PORTS(`LMF_XLT_PORTS)
+) u_lmf_mmu_top_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .bind_valid       (bind_valid),
+    .bind_ready       (bind_ready),
+    .bind_tag         (bind_tag),
+    .bind_uop         (bind_uop),
+    .bind_err         (bind_err),
+    .rsv_req_valid    (rsv_req_valid),
+    .rsv_req_ready    (rsv_req_ready),
+    .rsv_req_tag      (rsv_req_tag),
+    .rsv_rsp_valid    (rsv_rsp_valid),
+    .rsv_rsp_fit      (rsv_rsp_fit),
+    .rsv_rsp_final    (rsv_rsp_final),
+    .xlt_req_valid    (xlt_req_valid),
+    .xlt_req_ready    (xlt_req_ready),
+    .xlt_req_tag      (xlt_req_tag),
+    .xlt_req_opnd     (xlt_req_opnd),
+    .xlt_req_limb     (xlt_req_limb),
+    .xlt_req_block    (xlt_req_block),
+    .xlt_rsp_valid    (xlt_rsp_valid),
+    .adm_req_valid    (adm_req_valid),
+    .adm_req_ready    (adm_req_ready),
+    .adm_req_ctx      (adm_req_ctx),
+    .adm_req_pages    (adm_req_pages),
+    .jrel_valid       (jrel_valid),
+    .jrel_ready       (jrel_ready),
+    .jrel_ctx         (jrel_ctx),
+    .jrel_done        (jrel_done),
+    .kill_valid       (kill_valid),
+    .kill_ack         (kill_ack),
+    .own_req_valid    (own_req_valid),
+    .own_rsp_valid    (own_rsp_valid),
+    .own_rsp_owned    (own_rsp_owned),
+    .own_rsp_committed(own_rsp_committed),
+    .flt_valid        (flt_valid),
+    .flt_code         (flt_code),
+    .fatal            (fatal),
+    .free_pages       (free_pages)
+);
+
+bind lmf_mmu_pool lmf_mmu_pool_chk #(
+    .PAGES     (PAGES),
+    .PAGE_IDX_W(PAGE_IDX_W),
+    .COUNT_W   (ROW_W + 1)
+) u_lmf_mmu_pool_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_busy(init_busy_reg),
+    .push(push),
+    .push_pages({
+      push_page[7],
+      push_page[6],
+      push_page[5],
+      push_page[4],
+      push_page[3],
+      push_page[2],
+      push_page[1],
+      push_page[0]
+    }),
+    .pop(pop),
+    .head_valid(head_valid),
+    .head_bad(head_bad),
+    .head_pages({
+      head_page[7],
+      head_page[6],
+      head_page[5],
+      head_page[4],
+      head_page[3],
+      head_page[2],
+      head_page[1],
+      head_page[0]
+    }),
+    .lane_counts({
+      lane_count[7],
+      lane_count[6],
+      lane_count[5],
+      lane_count[4],
+      lane_count[3],
+      lane_count[2],
+      lane_count[1],
+      lane_count[0]
+    }),
+    .free_count(free_reg),
+    .alloc_valid(alloc_valid),
+    .alloc_done(alloc_done),
+    .fatal_event(fatal_event)
+);
+
+bind lmf_mmu_ctl lmf_mmu_ctl_chk #(
+    .REF_W(REF_W)
+) u_lmf_mmu_ctl_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s2_valid  (s2_valid_reg),
+    .s2_kind   (s2_kind_reg),
+    .ref_bad   (ref_bad),
+    .ref_old   (ref_old),
+    .relq_push (relq_push_reg),
+    .relq_count(relq_count),
+    .decq_push (decq_push),
+    .decq_count(decq_count),
+    .init_busy (init_busy_reg),
+    .step_taken(take_dec || take_sweep || take_ret || take_bind)
+);
+
+bind lmf_mmu_rsv lmf_mmu_rsv_chk #(
+    .PAGES  (PAGES),
+    .CTXS   (CTXS),
+    .COUNT_W(COUNT_W)
+) u_lmf_mmu_rsv_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .peak      (peak_reg),
+    .used      (used_reg),
+    .unreserved(unreserved_reg),
+    .adm_take  (adm_take),
+    .adm_pages (adm_req_pages)
+);
+
+bind lmf_mmu_xlt lmf_mmu_xlt_chk u_lmf_mmu_xlt_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .alloc_valid    (alloc_valid),
+    .alloc_done     (alloc_done),
+    .alloc_for_write(r_write_reg && !r_rel_reg),
+    .prel_valid     (prel_valid),
+    .prel_queued    (prel_queued),
+    .grow_valid     (grow_valid),
+    .grow_count     (grow_count)
+);

@@ -1,0 +1,181 @@
+// Job release and context kill: unmaps every handle of a closing context and reports when it is empty.
+`include "lmf_defs.vh"
+`include "lmf_mmu_defs.vh"
+
+module lmf_mmu_sweep (
+    input wire clk,
+    input wire rst_n,
+
+    input wire init_done,
+
+    // context manager
+    input  wire                  jrel_valid,
+    output wire                  jrel_ready,
+    input  wire [`LMF_CTX_W-1:0] jrel_ctx,
+    output wire                  jrel_done,
+
+    // reliability unit
+    input  wire                  kill_valid,
+    input  wire [`LMF_CTX_W-1:0] kill_ctx,
+    output wire                  kill_ack,
+
+    // a bind in progress must finish before its context is swept
+    input wire                  bind_busy,
+    input wire [`LMF_CTX_W-1:0] bind_busy_ctx,
+
+    // context holds no version, page, charge or reservation
+    input wire [`LMF_CTXS-1:0] clean,
+
+    output wire [ `LMF_CTXS-1:0] closing,
+    output wire                  kill_start,
+    output wire [`LMF_CTX_W-1:0] kill_start_ctx,
+    output wire                  jrel_start,
+    output wire [`LMF_CTX_W-1:0] jrel_start_ctx,
+
+    // control pipeline
+    output wire                       step_valid,
+    input  wire                       step_ready,
+    output wire [`LMF_MMU_STEP_W-1:0] step
+);
+
+  localparam CTXS = `LMF_CTXS;
+  localparam CTX_W = `LMF_CTX_W;
+  localparam HANDLE_W = `LMF_HANDLE_W;
+  localparam STEP_W = `LMF_MMU_STEP_W;
+  localparam integer HANDLE_LAST_INDEX = `LMF_HANDLES - 1;
+  localparam [HANDLE_W-1:0] HANDLE_LAST = HANDLE_LAST_INDEX[HANDLE_W-1:0];
+
+  localparam [1:0] E_IDLE = 2'd0;
+  localparam [1:0] E_WAIT = 2'd1;  // closing is visible to the bind stepper
+  localparam [1:0] E_RUN = 2'd2;
+
+  // KILL
+  reg kill_seen_reg;
+  reg [CTX_W-1:0] kill_ctx_reg;
+  reg kill_pend_reg;  // sweep not yet started
+  reg kill_swept_reg;
+  reg [CTXS-1:0] kill_closing_reg;
+  reg kill_ack_reg;
+  wire kill_new = kill_valid && init_done && (!kill_seen_reg || (kill_ctx != kill_ctx_reg));
+  wire kill_end = kill_seen_reg && (!kill_valid || (kill_ctx != kill_ctx_reg));
+
+  // JOB RELEASE
+  reg jrel_busy_reg;
+  reg [CTX_W-1:0] jrel_ctx_reg;
+  reg jrel_pend_reg;
+  reg jrel_swept_reg;
+  reg [CTXS-1:0] jrel_closing_reg;
+  reg jrel_done_reg;
+  reg jrel_ready_reg;
+  wire jrel_take = jrel_valid && jrel_ready_reg;
+  wire jrel_finish = jrel_busy_reg && jrel_swept_reg && clean[jrel_ctx_reg] && !jrel_done_reg;
+
+  // ENGINE
+  reg [1:0] engine_reg;
+  reg engine_kill_reg;
+  reg [CTX_W-1:0] engine_ctx_reg;
+  reg [HANDLE_W-1:0] handle_reg;
+  wire engine_pick_kill = kill_pend_reg && !kill_new;
+  wire engine_pick_jrel = jrel_pend_reg && !engine_pick_kill;
+  wire engine_fire = (engine_reg == E_RUN) && step_ready;
+  wire engine_last = engine_fire && (handle_reg == HANDLE_LAST);
+  wire engine_clear = !(bind_busy && (bind_busy_ctx == engine_ctx_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_seen_reg    <= 1'b0;
+      kill_ctx_reg     <= {CTX_W{1'b0}};
+      kill_pend_reg    <= 1'b0;
+      kill_swept_reg   <= 1'b0;
+      kill_closing_reg <= {CTXS{1'b0}};
+      kill_ack_reg     <= 1'b0;
+      jrel_busy_reg    <= 1'b0;
+      jrel_ctx_reg     <= {CTX_W{1'b0}};
+      jrel_pend_reg    <= 1'b0;
+      jrel_swept_reg   <= 1'b0;
+      jrel_closing_reg <= {CTXS{1'b0}};
+      jrel_done_reg    <= 1'b0;
+      jrel_ready_reg   <= 1'b0;
+      engine_reg       <= E_IDLE;
+      engine_kill_reg  <= 1'b0;
+      engine_ctx_reg   <= {CTX_W{1'b0}};
+      handle_reg       <= {HANDLE_W{1'b0}};
+    end else begin
+      // kill bookkeeping
+      if (kill_end) begin
+        kill_seen_reg <= 1'b0;
+        kill_pend_reg <= 1'b0;
+        kill_closing_reg[kill_ctx_reg] <= 1'b0;
+      end
+      if (kill_new) begin
+        kill_seen_reg <= 1'b1;
+        kill_ctx_reg <= kill_ctx;
+        kill_pend_reg <= 1'b1;
+        kill_swept_reg <= 1'b0;
+        kill_closing_reg[kill_ctx] <= 1'b1;
+      end
+      kill_ack_reg <= kill_seen_reg && !kill_end && !kill_pend_reg && kill_swept_reg && clean[kill_ctx_reg];
+
+      // job release bookkeeping
+      jrel_done_reg <= jrel_finish;
+      jrel_ready_reg <= init_done && !jrel_busy_reg && !jrel_take;
+      if (jrel_take) begin
+        jrel_busy_reg <= 1'b1;
+        jrel_ctx_reg <= jrel_ctx;
+        jrel_pend_reg <= 1'b1;
+        jrel_swept_reg <= 1'b0;
+        jrel_closing_reg[jrel_ctx] <= 1'b1;
+      end
+      if (jrel_done_reg) begin
+        jrel_busy_reg <= 1'b0;
+        jrel_closing_reg[jrel_ctx_reg] <= 1'b0;
+      end
+
+      // sweep engine
+      case (engine_reg)
+        E_IDLE: begin
+          if (engine_pick_kill || engine_pick_jrel) begin
+            engine_reg      <= E_WAIT;
+            engine_kill_reg <= engine_pick_kill;
+            engine_ctx_reg  <= engine_pick_kill ? kill_ctx_reg : jrel_ctx_reg;
+            handle_reg      <= {HANDLE_W{1'b0}};
+            if (engine_pick_kill) kill_pend_reg <= 1'b0;
+            else jrel_pend_reg <= 1'b0;
+          end
+        end
+        E_WAIT:  if (engine_clear) engine_reg <= E_RUN;
+        E_RUN: begin
+          if (engine_fire) handle_reg <= handle_reg + {{(HANDLE_W - 1) {1'b0}}, 1'b1};
+          if (engine_last) begin
+            engine_reg <= E_IDLE;
+            if (engine_kill_reg && kill_seen_reg && (kill_ctx_reg == engine_ctx_reg) && !kill_new) begin
+              kill_swept_reg <= 1'b1;
+            end
+            if (!engine_kill_reg) jrel_swept_reg <= 1'b1;
+          end
+        end
+        default: engine_reg <= E_IDLE;
+      endcase
+    end
+  end
+
+  reg [STEP_W-1:0] step_word;
+  always @* begin
+    step_word = {STEP_W{1'b0}};
+    `LMF_MMU_STEP_KIND(step_word) = `LMF_MMU_SWEEP;
+    `LMF_MMU_STEP_CTX(step_word) = engine_ctx_reg;
+    `LMF_MMU_STEP_HANDLE(step_word) = handle_reg;
+  end
+
+  assign step_valid     = (engine_reg == E_RUN);
+  assign step           = step_word;
+  assign closing        = kill_closing_reg | jrel_closing_reg;
+  assign kill_start     = kill_new;
+  assign kill_start_ctx = kill_ctx;
+  assign jrel_start     = jrel_take;
+  assign jrel_start_ctx = jrel_ctx;
+  assign jrel_ready     = jrel_ready_reg;
+  assign jrel_done      = jrel_done_reg;
+  assign kill_ack       = kill_ack_reg && kill_valid && (kill_ctx == kill_ctx_reg);
+
+endmodule
