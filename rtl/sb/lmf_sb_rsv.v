@@ -22,7 +22,8 @@ module lmf_sb_rsv (
     input  wire                  rsv_req_ready,
     output wire [`LMF_TAG_W-1:0] rsv_req_tag,
     input  wire                  rsv_rsp_valid,
-    input  wire                  rsv_rsp_fit
+    input  wire                  rsv_rsp_fit,
+    input  wire                  rsv_rsp_final
 );
 
   localparam SLOTS = `LMF_WINDOW;
@@ -115,12 +116,12 @@ module lmf_sb_rsv (
     end
   endgenerate
 
-  // A writer that does not fit faults its context only when nothing older of its context is left
-  // and no retire of the context happened since it asked, because that retire may have freed
-  // pages that the answer did not count.
+  // A writer that does not fit faults its context only when nothing older of its context is left,
+  // no retire of the context happened since it asked, and the memory manager marks the refusal
+  // final, because a retire or release still in flight there may free pages the answer missed.
   assign answer = answered;
-  assign quota_valid = rsv_rsp_valid && open_valid && !rsv_rsp_fit && oldest[open_tag] &&
-      !retire_seen[open_tag] && !ctx_retire[open_tag] && !blocked[open_tag];
+  assign quota_valid = rsv_rsp_valid && open_valid && !rsv_rsp_fit && rsv_rsp_final &&
+      oldest[open_tag] && !retire_seen[open_tag] && !ctx_retire[open_tag] && !blocked[open_tag];
   assign quota_tag = open_tag;
 
   assign rsv_req_valid = request_valid_reg && open_room;

@@ -83,6 +83,7 @@ module lmf_sb_top (
     output wire [`LMF_TAG_W-1:0] rsv_req_tag,
     input  wire                  rsv_rsp_valid,
     input  wire                  rsv_rsp_fit,
+    input  wire                  rsv_rsp_final,
     output wire                  ret_valid,
     output wire [`LMF_TAG_W-1:0] ret_tag,
     output wire                  ret_commit,
@@ -685,7 +686,8 @@ module lmf_sb_top (
       .rsv_req_ready(rsv_req_ready),
       .rsv_req_tag  (rsv_req_tag),
       .rsv_rsp_valid(rsv_rsp_valid),
-      .rsv_rsp_fit  (rsv_rsp_fit)
+      .rsv_rsp_fit  (rsv_rsp_fit),
+      .rsv_rsp_final(rsv_rsp_final)
   );
 
   // FAULT SOURCES

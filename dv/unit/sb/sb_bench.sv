@@ -149,6 +149,7 @@ module sb_bench (
       .rsv_req_tag     (rsv_req_tag),
       .rsv_rsp_valid   (rsv_rsp_valid),
       .rsv_rsp_fit     (rsv_rsp_fit),
+      .rsv_rsp_final   (1'b1),
       .ret_valid       (ret_valid),
       .ret_tag         (ret_tag),
       .ret_commit      (ret_commit),
