@@ -1,4 +1,6 @@
 // Butterfly array: the two layer-2 feeds never meet, and results appear one layer or two after launch.
+`include "lmf_ntt_defs.vh"
+
 module lmf_ntt_core_chk (
     input wire clk,
     input wire rst_n,
@@ -9,7 +11,7 @@ module lmf_ntt_core_chk (
     input wire oc_valid
 );
 
-  localparam BFLY_LAT = 11;
+  localparam BFLY_LAT = `LMF_NTT_BFLY_LAT;
 
   a_layer_two_one_feed :
   assert property (@(posedge clk) disable iff (!rst_n) !(chain && side));

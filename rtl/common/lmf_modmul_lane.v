@@ -41,10 +41,11 @@ module lmf_modmul_lane #(
   localparam Q_LAST = MUL_LATENCY - 1;
   localparam QINV_LAST = 3;
   localparam T_FIRST = 3;
-  localparam T_LAST = 6;
+  localparam T_LAST = 5;
   localparam RES_AB_FIRST = 2;
   localparam RES_AB_LAST = 6;
   localparam ERR_FIRST = 2;
+  localparam MQ_LOW_STAGE = 4;
   localparam MQ_STAGE = 5;
   localparam SUBTRACT_STAGE = 7;
   // 2^32 = 16 (mod 127), and 16 times a 7-bit residue is a 4-bit rotation.
@@ -65,7 +66,8 @@ module lmf_modmul_lane #(
   localparam FLIP_M_CROSS = FLIP_M_LOW + WORD_WIDTH;
   localparam FLIP_M = FLIP_M_CROSS + 2 * HALF_WIDTH;
   localparam FLIP_MQ_PART = FLIP_M + WORD_WIDTH;
-  localparam FLIP_RES_MQ = FLIP_MQ_PART + PARTS * WORD_WIDTH;
+  localparam FLIP_PARTIAL = FLIP_MQ_PART + PARTS * WORD_WIDTH;
+  localparam FLIP_RES_MQ = FLIP_PARTIAL + SUM_WIDTH;
   localparam FLIP_U = FLIP_RES_MQ + RES_WIDTH;
   localparam FLIP_RES_SUM = FLIP_U + U_WIDTH;
   localparam FLIP_SELECT = FLIP_RES_SUM + RES_WIDTH;
@@ -95,6 +97,7 @@ module lmf_modmul_lane #(
   reg [HALF_WIDTH-1:0] m_cross_reg[0:1];
   reg [WORD_WIDTH-1:0] m_reg;
   reg [WORD_WIDTH-1:0] mq_part_reg[0:PARTS-1];
+  reg [SUM_WIDTH-1:0] partial_sum_reg;  // T plus the low-m products of m*q
   reg [RES_WIDTH-1:0] res_mq_reg;
   reg [U_WIDTH-1:0] u_reg;
   reg [RES_WIDTH-1:0] res_sum_reg;
@@ -121,10 +124,12 @@ module lmf_modmul_lane #(
   wire [HALF_WIDTH-1:0] m_cross_next[0:1];
   wire [WORD_WIDTH-1:0] m_next;
   wire [WORD_WIDTH-1:0] q_mq;
+  wire [WORD_WIDTH-1:0] q_mq_low;
+  wire [HALF_WIDTH-1:0] m_half[0:1];
   wire [WORD_WIDTH-1:0] mq_part_next[0:PARTS-1];
   wire [RES_WIDTH-1:0] m_res;
   wire [RES_WIDTH-1:0] res_mq_next;
-  wire [PRODUCT_WIDTH-1:0] mq_product;
+  wire [SUM_WIDTH-1:0] partial_sum_next;
   wire [SUM_WIDTH-1:0] reduction_sum;
   wire low_nonzero;
   wire [RES_WIDTH-1:0] res_sum_next;
@@ -223,18 +228,32 @@ module lmf_modmul_lane #(
   assign m_cross_next[0] = t_low[HALF_WIDTH-1:0] * qinv_reg[QINV_LAST][WORD_WIDTH-1:HALF_WIDTH];
   assign m_cross_next[1] = t_low[WORD_WIDTH-1:HALF_WIDTH] * qinv_reg[QINV_LAST][HALF_WIDTH-1:0];
 
-  // STAGE 4: m
+  // STAGE 4: m, m*q PARTIAL PRODUCTS OF THE LOW HALF OF m
+  // The low half of m equals the low half of m_low_reg, so its two products with q start a stage
+  // ahead of the rest. This leaves three operands for the stage 6 sum.
   assign m_next = m_low_reg + {m_cross_reg[0] + m_cross_reg[1], {HALF_WIDTH{1'b0}}};
+  assign q_mq_low = q_reg[MQ_LOW_STAGE];
+  assign m_half[0] = m_low_reg[HALF_WIDTH-1:0];
 
-  // STAGE 5: m*q PARTIAL PRODUCTS, RESIDUE OF m*q
+  // STAGE 5: m*q PARTIAL PRODUCTS OF THE HIGH HALF OF m, PARTIAL SUM, RESIDUE OF m*q
   assign q_mq = q_reg[MQ_STAGE];
+  assign m_half[1] = m_reg[WORD_WIDTH-1:HALF_WIDTH];
 
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_mq_part
-      assign mq_part_next[part] = {{HALF_WIDTH{1'b0}}, m_reg[(part/2)*HALF_WIDTH+:HALF_WIDTH]}
-                                * {{HALF_WIDTH{1'b0}}, q_mq[(part%2)*HALF_WIDTH+:HALF_WIDTH]};
+      if (part < 2) begin : g_low
+        assign mq_part_next[part] = {{HALF_WIDTH{1'b0}}, m_half[0]}
+                                  * {{HALF_WIDTH{1'b0}}, q_mq_low[(part%2)*HALF_WIDTH+:HALF_WIDTH]};
+      end else begin : g_high
+        assign mq_part_next[part] = {{HALF_WIDTH{1'b0}}, m_half[1]}
+                                  * {{HALF_WIDTH{1'b0}}, q_mq[(part%2)*HALF_WIDTH+:HALF_WIDTH]};
+      end
     end
   endgenerate
+
+  assign partial_sum_next = {1'b0, t_reg[T_LAST]}
+                          + {{(SUM_WIDTH - WORD_WIDTH) {1'b0}}, mq_part_reg[0]}
+                          + {{(HALF_WIDTH + 1) {1'b0}}, mq_part_reg[1], {HALF_WIDTH{1'b0}}};
 
   lmf_res127 #(
       .WIDTH(WORD_WIDTH)
@@ -251,8 +270,9 @@ module lmf_modmul_lane #(
   );
 
   // STAGE 6: U = (T + m*q) / 2^32, LOW HALF CHECK
-  assign mq_product = combine_parts(mq_part_reg[0], mq_part_reg[1], mq_part_reg[2], mq_part_reg[3]);
-  assign reduction_sum = {1'b0, t_reg[T_LAST]} + {1'b0, mq_product};
+  assign reduction_sum = partial_sum_reg
+                       + {{(HALF_WIDTH + 1) {1'b0}}, mq_part_reg[2], {HALF_WIDTH{1'b0}}}
+                       + {1'b0, mq_part_reg[3], {WORD_WIDTH{1'b0}}};
   assign low_nonzero = |reduction_sum[WORD_WIDTH-1:0];
 
   lmf_res127 #(
@@ -346,6 +366,7 @@ module lmf_modmul_lane #(
     for (stage = 0; stage < PARTS; stage = stage + 1) begin
       mq_part_reg[stage] <= mq_part_next[stage] ^ flip[FLIP_MQ_PART+stage*WORD_WIDTH+:WORD_WIDTH];
     end
+    partial_sum_reg <= partial_sum_next ^ flip[FLIP_PARTIAL+:SUM_WIDTH];
     res_mq_reg <= res_mq_next ^ flip[FLIP_RES_MQ+:RES_WIDTH];
 
     u_reg <= reduction_sum[SUM_WIDTH-1:WORD_WIDTH] ^ flip[FLIP_U+:U_WIDTH];

@@ -41,8 +41,9 @@ module lmf_ntt_bfly (
 `endif
 
   lmf_bfly_r2 #(
-      .ADD_STAGES(1),
-      .META_WIDTH(1)
+      .INPUT_STAGES(1),
+      .ADD_STAGES  (2),
+      .META_WIDTH  (1)
   ) u_bfly (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -6,7 +6,7 @@
 // PIPELINE LATENCIES
 // =====================================================================
 `define LMF_NTT_MUL_LAT     9      // lmf_modmul_lane, input to output
-`define LMF_NTT_BFLY_LAT    11     // lmf_bfly_r2, input to output
+`define LMF_NTT_BFLY_LAT    14     // lmf_bfly_r2, input to output
 `define LMF_NTT_EARLY_LAT   4      // trigger accept to first chunk extraction
 `define LMF_NTT_TW_RD_LAT   2      // tw_rd_valid to tw_rd_data
 
