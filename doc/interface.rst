@@ -1233,7 +1233,7 @@ For butterfly index ``p`` and ``i = p mod 2^s``, the forward twiddles are
 inverse uses the inverse of each.
 
 The butterfly array has ``LANES/4`` butterflies in each of two layers. A radix-4 chunk goes through
-layer 1 and then layer 2 (22 cycles). A radix-2 chunk feeds both layers side by side (11 cycles).
+layer 1 and then layer 2 (28 cycles). A radix-2 chunk feeds both layers side by side (14 cycles).
 
 Twiddle table
 ~~~~~~~~~~~~~
