@@ -1,0 +1,331 @@
+"""Cases for the permutation unit bench: input limbs, expected limbs and the command scripts."""
+import os
+import random
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import lmfmodel as model  # noqa: E402
+
+# Opcodes and status codes, as in rtl/include/lmf_defs.vh.
+AUTO_EVAL, AUTO_COEF, MONO, MONO_SUB, EXTRACT = 0x30, 0x31, 0x32, 0x33, 0x34
+CLEAN, RESIDUE, UNCORR, ABORTED = 0, 1, 2, 4
+
+# Bench commands.
+END, LOAD, ISSUE, WAIT, CHECK, KILL, FAULT, IDLE = 0, 1, 2, 3, 4, 5, 6, 7
+POISON, CHECKPOISON, COUNT, CLEARCOUNT, STALL, RESET, TIME, FILL = 8, 9, 10, 11, 12, 13, 14, 15
+SUM = 16
+
+# Fault kinds.
+FAULT_LANE, FAULT_WRITE, FAULT_XLT, FAULT_NET = 1, 2, 3, 4
+
+SRC_BASE = 0
+DST_BASE = 1024
+FILL_WORD = 0xDEADBEEF
+
+
+class Script:
+    def __init__(self, outdir, name, lanes, q):
+        self.outdir = outdir
+        self.name = name
+        self.lanes = lanes
+        self.q = q
+        self.lines = []
+        self.files = 0
+        self.tag = 0
+
+    def pages(self, n):
+        return n // (4 * self.lanes)
+
+    def limb_file(self, words):
+        ident = self.files
+        self.files += 1
+        path = os.path.join(self.outdir, f"{self.name}_d{ident}.hex")
+        with open(path, "w") as handle:
+            handle.write("\n".join(f"{int(word):08x}" for word in words) + "\n")
+        return ident
+
+    def load(self, limbs, base):
+        n = len(limbs[0])
+        for index, words in enumerate(limbs):
+            self.lines.append((LOAD, self.limb_file(words), base + index * self.pages(n),
+                               self.pages(n)))
+
+    def check(self, limbs, base):
+        n = len(limbs[0])
+        for index, words in enumerate(limbs):
+            self.lines.append((CHECK, self.limb_file(words), base + index * self.pages(n),
+                               self.pages(n)))
+
+    def check_sum(self, words, base):
+        """Check a limb against a weighted sum of its expected words, as the bench forms it."""
+        index = np.arange(len(words), dtype=np.uint64)
+        with np.errstate(over="ignore"):
+            weight = (index * np.uint64(0x9E3779B97F4A7C15) + np.uint64(1)) | np.uint64(1)
+            total = int(np.sum(np.asarray(words, dtype=np.uint64) * weight, dtype=np.uint64))
+        self.lines.append((SUM, base, self.pages(len(words)), total >> 32, total & 0xFFFFFFFF))
+
+    def next_tag(self):
+        self.tag = (self.tag + 1) % 32
+        return self.tag
+
+    def issue(self, opcode, n, cnt, imm, src=SRC_BASE, dst=DST_BASE, ctx=1, tag=None, retry=0):
+        tag = self.next_tag() if tag is None else tag
+        self.lines.append((ISSUE, opcode, n.bit_length() - 1, cnt, ctx, tag, self.q,
+                           imm & 0xFFFFFFFF, src, dst, self.pages(n), retry))
+        return tag
+
+    def run(self, opcode, n, imm, limbs, expected, status=CLEAN, src=SRC_BASE, dst=DST_BASE,
+            count=True):
+        """Load, fill the destination, issue, wait, check values and single writes."""
+        self.load(limbs, src)
+        self.lines.append((FILL, dst, self.pages(n), len(expected)))
+        self.lines.append((CLEARCOUNT, dst, self.pages(n), len(expected)))
+        cnt = len(expected) - 1
+        tag = self.issue(opcode, n, cnt, imm, src, dst)
+        self.lines.append((WAIT, tag, status))
+        if status == CLEAN:
+            self.check(expected, dst)
+            if count:
+                self.lines.append((COUNT, dst, self.pages(n), len(expected)))
+        return tag
+
+    def add(self, *fields):
+        self.lines.append(fields)
+
+    def write(self):
+        with open(os.path.join(self.outdir, f"{self.name}.txt"), "w") as handle:
+            for line in self.lines + [(END,)]:
+                handle.write(" ".join(str(int(field)) for field in line) + "\n")
+
+
+# EXPECTED VALUES
+
+def expected(opcode, limb, imm, q):
+    if opcode == AUTO_EVAL:
+        return model.automorph_eval(limb, imm)
+    if opcode == AUTO_COEF:
+        return model.automorph_coef(limb, imm, q)
+    if opcode == MONO:
+        return model.monomial_mul(limb, imm % (2 * len(limb)), q)
+    if opcode == MONO_SUB:
+        return model.monomial_mul(limb, imm % (2 * len(limb)), q, subtract_source=True)
+    return model.extract_lwe(limb, np.zeros(len(limb), dtype=np.uint64), imm % len(limb), q)[0]
+
+
+def destination_of(opcode, n, imm, q, word):
+    """Result word that a source word reaches, found by moving a marker through the model."""
+    marker = np.zeros(n, dtype=np.uint64)
+    marker[word] = 1
+    moved = expected(MONO if opcode == MONO_SUB else opcode, marker, imm, q)
+    places = np.flatnonzero(moved != 0)
+    assert len(places) == 1
+    return int(places[0])
+
+
+def random_limb(rng, n, q):
+    generator = np.random.default_rng(rng.randrange(1 << 32))
+    return generator.integers(0, q, size=n, dtype=np.uint64)
+
+
+def single(script, rng, opcode, n, imm, cnt=0):
+    q = script.q
+    limbs = [random_limb(rng, n, q) for _ in range(cnt + 1)]
+    if opcode == EXTRACT:
+        results = [expected(opcode, limbs[0], imm + index, q) for index in range(cnt + 1)]
+        limbs = limbs[:1]
+    else:
+        results = [expected(opcode, limb, imm, q) for limb in limbs]
+    return script.run(opcode, n, imm, limbs, results)
+
+
+def odd_exponents(rng, n, brief=False):
+    if brief:
+        return [3, 2 * n - 1, 2 * rng.randrange(n) + 1]
+    return [1, 3, 5, 2 * n - 1, 2 * rng.randrange(n) + 1]
+
+
+# SCRIPTS
+
+def functional(script, rng, degrees, mono_sweep, large, brief=False):
+    q = script.q
+    lanes = script.lanes
+
+    # every class of k, both forms, single limbs and runs
+    for n in degrees:
+        for k in odd_exponents(rng, n, brief):
+            single(script, rng, AUTO_EVAL, n, k)
+            single(script, rng, AUTO_COEF, n, k)
+        single(script, rng, AUTO_EVAL, n, 2 * rng.randrange(n) + 1, cnt=1 if brief else 2)
+        single(script, rng, AUTO_COEF, n, 2 * rng.randrange(n) + 1, cnt=1 if brief else 3)
+
+    # k then its inverse is the identity
+    n = degrees[-1]
+    for opcode in (AUTO_EVAL, AUTO_COEF):
+        k = 2 * rng.randrange(n) + 1
+        limb = random_limb(rng, n, q)
+        middle = expected(opcode, limb, k, q)
+        script.run(opcode, n, k, [limb], [middle])
+        tag = script.issue(opcode, n, 0, model.galois_inverse(k, n), src=DST_BASE, dst=SRC_BASE)
+        script.add(WAIT, tag, CLEAN)
+        script.check([limb], SRC_BASE)
+
+    # monomials: every power for the smallest degree, random ones otherwise
+    for n in degrees:
+        if mono_sweep and n == degrees[0]:
+            powers = range(2 * n)
+        elif brief:
+            powers = [0, n + lanes + 1, rng.randrange(2 * n)]
+        else:
+            powers = sorted({0, 1, lanes - 1, lanes, n - 1, n, n + lanes + 1, 2 * n - 1}
+                            | {rng.randrange(2 * n) for _ in range(4)})
+        limb = random_limb(rng, n, q)
+        script.load([limb], SRC_BASE)
+        for power in powers:
+            script.add(FILL, DST_BASE, script.pages(n), 1)
+            script.add(CLEARCOUNT, DST_BASE, script.pages(n), 1)
+            tag = script.issue(MONO, n, 0, power)
+            script.add(WAIT, tag, CLEAN)
+            if mono_sweep and n == degrees[0]:
+                script.check_sum(expected(MONO, limb, power, q), DST_BASE)
+            else:
+                script.check([expected(MONO, limb, power, q)], DST_BASE)
+            script.add(COUNT, DST_BASE, script.pages(n), 1)
+        sub_powers = (lanes + 3, 2 * n - 1) if brief else \
+            (0, 1, lanes - 1, lanes + 3, n, 2 * n - 1, rng.randrange(2 * n))
+        for power in sub_powers:
+            single(script, rng, MONO_SUB, n, power)
+        single(script, rng, MONO_SUB, n, rng.randrange(2 * n), cnt=1 if brief else 2)
+        single(script, rng, MONO, n, rng.randrange(2 * n), cnt=1 if brief else 3)
+
+    # sample extraction: first, last, no priming read, and a run of eight
+    for n in degrees:
+        for index in (0, n - 1, lanes - 1) if brief else (0, n - 1, lanes - 1, rng.randrange(n)):
+            single(script, rng, EXTRACT, n, index)
+        single(script, rng, EXTRACT, n, rng.randrange(n - 8), cnt=3 if brief else 7)
+
+    # the rest of the degree range
+    for n in large:
+        for opcode in (AUTO_EVAL, AUTO_COEF):
+            single(script, rng, opcode, n, 2 * rng.randrange(n) + 1)
+        single(script, rng, MONO_SUB, n, rng.randrange(2 * n))
+        single(script, rng, EXTRACT, n, rng.randrange(n))
+
+
+def faults(script, rng, n, brief=False):
+    q = script.q
+
+    # poisoned source word: poisoned result word in its place, and UNCORR
+    for opcode, imm in ((AUTO_EVAL, 2 * rng.randrange(n) + 1), (AUTO_COEF, 2 * rng.randrange(n) + 1),
+                        (MONO_SUB, rng.randrange(2 * n))):
+        limb = random_limb(rng, n, q)
+        word = rng.randrange(n)
+        script.load([limb], SRC_BASE)
+        script.add(POISON, SRC_BASE, script.pages(n), word)
+        tag = script.issue(opcode, n, 0, imm)
+        script.add(WAIT, tag, UNCORR)
+        script.add(CHECKPOISON, DST_BASE, script.pages(n), destination_of(opcode, n, imm, q, word))
+        if opcode == MONO_SUB:
+            script.add(CHECKPOISON, DST_BASE, script.pages(n), word)
+
+    # residue failures in both subtractors, the write port and the network; each reissued clean
+    injections = [(FAULT_LANE, (20, 3, 0, 40)), (FAULT_LANE, (30, 7, 1, 40)),
+                  (FAULT_LANE, (25, 11, 0, 0)), (FAULT_LANE, (25, 2, 1, 5)),
+                  (FAULT_WRITE, (9, 0, 0, 0)), (FAULT_NET, (18, 0, 0, 0))]
+    for kind, arguments in injections[1:] if brief else injections:
+        opcode = MONO_SUB if kind == FAULT_LANE and arguments[2] == 1 else AUTO_COEF
+        imm = rng.randrange(2 * n) if opcode == MONO_SUB else 2 * rng.randrange(n) + 1
+        limb = random_limb(rng, n, q)
+        script.load([limb], SRC_BASE)
+        script.add(FAULT, kind, *arguments)
+        tag = script.issue(opcode, n, 0, imm)
+        script.add(WAIT, tag, RESIDUE)
+        script.add(CLEARCOUNT, DST_BASE, script.pages(n), 1)
+        script.issue(opcode, n, 0, imm, tag=tag, retry=1)
+        script.add(WAIT, tag, CLEAN)
+        script.check([expected(opcode, limb, imm, q)], DST_BASE)
+        script.add(COUNT, DST_BASE, script.pages(n), 1)
+
+    # translation error
+    script.add(FAULT, FAULT_XLT, 1, 0, 0, 0)
+    tag = script.issue(AUTO_EVAL, n, 1, 3)
+    script.add(WAIT, tag, UNCORR)
+
+    # parameters the unit refuses
+    tag = script.issue(AUTO_EVAL, n, 0, 6)
+    script.add(WAIT, tag, UNCORR)
+    tag = script.issue(MONO, 512, 0, 3)
+    script.add(WAIT, tag, UNCORR)
+
+    # kill of a running operation, of another context, and an issue during a kill
+    limb = random_limb(rng, n, q)
+    script.load([limb], SRC_BASE)
+    script.add(KILL, 1, 60, 0)
+    tag = script.issue(AUTO_COEF, n, 3, 5, ctx=1)
+    script.add(WAIT, tag, ABORTED)
+    script.add(IDLE, 4)
+    script.add(KILL, 2, 40, 0)
+    tag = script.issue(MONO, n, 0, 77, ctx=1)
+    script.add(WAIT, tag, CLEAN)
+    script.check([expected(MONO, limb, 77, q)], DST_BASE)
+    script.add(KILL, 4, 0, 30)
+    script.add(IDLE, 2)
+    tag = script.issue(MONO, n, 0, 5, ctx=4)
+    script.add(WAIT, tag, ABORTED)
+    script.add(IDLE, 20)
+    single(script, rng, AUTO_EVAL, n, 7)
+
+    # reset in mid-operation, then an operation offered in the first cycle after it
+    script.issue(AUTO_COEF, n, 1, 9)
+    script.add(RESET, 150, 4)
+    limb = random_limb(rng, n, q)
+    script.load([limb], SRC_BASE)
+    script.add(FILL, DST_BASE, script.pages(n), 1)
+    script.add(CLEARCOUNT, DST_BASE, script.pages(n), 1)
+    tag = script.issue(MONO_SUB, n, 0, 333)
+    script.add(WAIT, tag, CLEAN)
+    script.check([expected(MONO_SUB, limb, 333, q)], DST_BASE)
+    script.add(COUNT, DST_BASE, script.pages(n), 1)
+
+
+def timing(script, rng, n):
+    script.add(STALL, 0, 0, 2)
+    for opcode, imm in ((AUTO_EVAL, 2 * rng.randrange(n) + 1), (AUTO_COEF, 2 * rng.randrange(n) + 1),
+                        (MONO, rng.randrange(2 * n)), (MONO_SUB, rng.randrange(2 * n)),
+                        (EXTRACT, rng.randrange(n))):
+        tag = single(script, rng, opcode, n, imm)
+        script.add(TIME, tag, n // script.lanes)
+    script.add(STALL, 20, 20, 12)
+
+
+def build_narrow(outdir, lanes=16):
+    q = model.ntt_primes(31, 1 << 16)[0]
+
+    rng = random.Random(1)
+    full = Script(outdir, "script", lanes, q)
+    functional(full, rng, [1024, 2048, 4096], True, [8192, 16384, 32768, 65536])
+    faults(full, rng, 2048)
+    timing(full, rng, 4096)
+    full.write()
+
+    rng = random.Random(2)
+    short = Script(outdir, "short", lanes, q)
+    functional(short, rng, [1024], False, [], brief=True)
+    faults(short, rng, 1024, brief=True)
+    short.write()
+
+
+def build_wide(outdir, lanes=256):
+    q = model.ntt_primes(31, 1 << 16)[0]
+    rng = random.Random(3)
+    full = Script(outdir, "script", lanes, q)
+    functional(full, rng, [1024, 2048, 4096], True, [65536])
+    faults(full, rng, 4096)
+    timing(full, rng, 65536)
+    full.write()
+
+
+if __name__ == "__main__":
+    os.makedirs(sys.argv[1], exist_ok=True)
+    build_narrow(sys.argv[1])

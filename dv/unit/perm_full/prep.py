@@ -1,0 +1,10 @@
+"""Cases for the permutation unit at 256 lanes, from the same generator as the 16-lane bench."""
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "perm"))
+import prep as cases  # noqa: E402
+
+if __name__ == "__main__":
+    os.makedirs(sys.argv[1], exist_ok=True)
+    cases.build_wide(sys.argv[1])
