@@ -22,36 +22,40 @@ covering test has not landed, the row says so.
      - high
      - A first residue failure is not a retire. The entry keeps its slot, hazard position and every
        binding and is reissued in place.
-     - Top-level retry tests on an in-place NTT with a younger writer in flight and on an in-place
-       multiply-accumulate. Not landed.
+     - Scoreboard directed tests of an in-place NTT with a younger writer of its source in flight and of
+       an in-place multiply-accumulate (``dv/unit/sb_directed``), and the protocol models (``make
+       model``). The top-level retry tests have not landed.
    * - 2
      - Job 1 leaves twiddle table T (prime q1) tagged in a buffer. The host rewrites T for q2. Job 2 hits
        the tag and transforms with q1 twiddles while every residue check passes.
      - high
      - Dedicated twiddle slots tagged by address, length, prime and degree, valid only after a clean
        complete fill and only while a job that fetched them is live, plus a host invalidate register.
-     - Top-level back-to-back job test with the table rewritten at the same address. Not landed.
+     - Streamer tag test with a table rewritten at the same address for a new prime (``dv/unit/key``).
+       The top-level back-to-back job test is ``top_twiddle_rewrite`` (see the known issues).
    * - 3
      - Context A is killed while its table fill is in flight. The discarded fill leaves the tag valid and
        context B's NTT uses stale words or waits forever.
      - high
      - A fill belongs to its slot. A kill removes only the context's requests and bindings. An error
        response invalidates the fill and faults every bound context.
-     - Top-level abort during a shared table fill, and an error response on a shared fill. Not landed.
+     - Streamer tests of a kill during a shared fill, with and without another bound context, and of an
+       error response on a shared fill (``dv/unit/key``). The top-level test has not landed.
    * - 4
      - Reset while a load and a half-sent store are outstanding. After reset a descriptor fetch reuses ID 0
        and receives the old read data, and the completion record supplies the old store's missing beats.
      - high
      - ``rst_n`` is also the reset of the three AXI links. Halt bits and an idle status give a stop
        without reset.
-     - Top-level reset in mid-traffic with the bus models reset too, then a register access and a job in
-       the first cycles after reset. Not landed.
+     - Unit tests of reset in mid-traffic with an access in the first cycle after it (``dv/unit/host``,
+       ``dv/unit/dma``, ``dv/unit/key``). The top-level test is ``top_reset`` (see the known issues).
    * - 5
      - A faults with poison in its pages. B's LOAD takes one of them and the scrubber reads the row before
        B's burst lands, faulting B.
      - medium
      - The owner table keeps a committed bit. Only pages of committed versions are charged.
-     - Top-level scrubber test during a refill of poisoned pages. Not landed.
+     - Reliability unit test of scrubber errors on committed and uncommitted pages (``dv/unit/rel``).
+       The top-level refill test has not landed.
    * - 6
      - An upset in the quotient multiply of the reduction satisfies the residue identity, so a wrong
        product passes.
@@ -70,7 +74,8 @@ covering test has not landed, the row says so.
        list takes about 7,500 cycles.
      - medium
      - Eight interleaved free FIFOs release a page-list block of 8 pages per cycle.
-     - Memory manager release test with the cycle count printed. Not landed.
+     - Memory manager release test, 1,984 pages freed in 368 cycles while other contexts allocate
+       (``dv/unit/mmu_release``).
    * - 9
      - The first NTT after a prime change waits 512 cycles for its table, and a pipeline drain per pass
        pushes the 65,536-point NTT past 4,800 cycles.
@@ -83,14 +88,17 @@ covering test has not landed, the row says so.
        NTT.
      - low
      - 6-bit IDs. Ring traffic has up to 4 slots of its own.
-     - DMA load-rate test with ring traffic running. Not landed.
+     - DMA load-rate test with ring traffic running, 4,096 beats in 4,829 cycles
+       (``dv/unit/dma_rate``).
    * - 11
      - y = NTT(x) waits for a busy NTT unit. FREE x has no hazard and releases the pages of x, which
        another context then loads.
      - high
      - FREE is a writer of its handle. Sources are bound at dispatch, so a waiting reader already holds a
        reference to the version that FREE unmaps.
-     - Top-level FREE tests behind a stalled reader and behind an in-flight writer. Not landed.
+     - Scoreboard directed tests of FREE behind a stalled reader and behind an in-flight writer
+       (``dv/unit/sb_directed``) and the memory manager's FREE-behind-reader check (``dv/unit/mmu``).
+       The top-level test is ``top_free_hazard`` (see the known issues).
    * - 12
      - Context A's second JOB_BEGIN waits behind A's running job at the head of the admission queue and
        blocks every other context.
@@ -111,7 +119,8 @@ covering test has not landed, the row says so.
      - Each context has a read window and a write window programmed only by the host. The expander checks
        the whole range of every descriptor-supplied address before any burst, and a violation faults the
        context.
-     - Expander address-window test. Not landed.
+     - Expander window tests for LOAD, STORE, KEY_LOAD and a twiddle table (``dv/unit/cmd``). The
+       top-level test is ``top_addr_window`` (see the known issues).
    * - R2-2
      - An operand register of a multiplier flips after its residue was formed, and the other operand is a
        multiple of 127. The predicted and actual residues are both zero, so the wrong product passes.
@@ -125,8 +134,9 @@ covering test has not landed, the row says so.
      - high
      - The fault completion record, its interrupt and fault clear wait until every burst of the context
        has drained, write responses included. Pages may be freed earlier.
-     - Context manager held-record test (``dv/unit/ctx``). The top-level test with a slow write channel
-       has not landed.
+     - Context manager held-record test (``dv/unit/ctx``) and the DMA kill test, whose acknowledge
+       waits for the last write response (``dv/unit/dma``). The top-level test is ``top_abort`` (see the
+       known issues).
    * - R2-4
      - An upset clears an adder's correction bit, leaving q + 5. The residue predicted from the same bit
        matches, so the non-canonical word is committed.
@@ -141,4 +151,6 @@ covering test has not landed, the row says so.
      - medium
      - The quota fault is raised only when the writer that does not fit is the oldest unretired entry of
        its context.
-     - Protocol model (``make model``) and a scoreboard directed test. The scoreboard test has not landed.
+     - Protocol models (``make model``) and the scoreboard's quota counterexample tests
+       (``dv/unit/sb_directed``). The refusal is final only when the memory manager has nothing of the
+       context still in flight (``rsv_rsp_final``).
