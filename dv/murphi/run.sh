@@ -2,7 +2,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$root/build/murphi
+out=${1:-$root/build/murphi}
 mkdir -p "$out"
 
 if ! command -v rumur > /dev/null; then

@@ -5,12 +5,12 @@ const
   HANDLES: 2;
   PAGES: 4;
   OPS: 3;            -- micro-operations per job, JOB_END not counted
-  TOTAL_OPS: 4;      -- micro-operations over both jobs
-  WINDOW: 3;
+  TOTAL_OPS: 3;      -- micro-operations over both jobs
+  WINDOW: 2;
   MAX_PEAK: 3;
   FAULTS: 2;         -- unit completions that may be other than clean
   ABORTS: 1;         -- host aborts
-  MAX_REF: OPS + 1;
+  MAX_REF: OPS + 2;  -- latest and committed mappings, writer binding, readers
 
 -- TYPES
 
@@ -24,25 +24,25 @@ type
   peak_t: 1 .. MAX_PEAK;
   unit_t: 0 .. 1;    -- 0 data DMA, 1 arithmetic
   ref_t: 0 .. MAX_REF;
+  queue_t: 0 .. TOTAL_OPS;
 
   op_t: enum { OP_LOAD, OP_STORE, OP_MUL, OP_NTT, OP_FREE, OP_FENCE };
 
-  -- A request to the memory manager waits in its own state, so the memory
-  -- manager takes requests in any order. Replies are taken at once.
+  -- E_RETIRING: the scoreboard has sent the retire and the entry has left
+  -- the window, but the memory manager has not applied it yet.
   entry_state_t: enum {
     E_WAIT,
-    E_BIND_REQ,
     E_RUN,
     E_RETRY,
-    E_RETIRE_REQ,
+    E_RETIRING,
     E_RETIRED
   };
 
   outcome_t: enum { COMMIT, DISCARD };
   status_t: enum { ST_CLEAN, ST_RESIDUE, ST_UNCORRECTABLE, ST_ABORTED };
-  unit_state_t: enum { U_IDLE, U_BOOKED, U_RUN };
-  version_state_t: enum { V_WRITING, V_LIVE, V_RELEASING };
-  phase_t: enum { J_IDLE, J_QUEUED, J_ACTIVE, J_CLOSE_REQ, J_RELEASE, J_DONE };
+  unit_state_t: enum { U_IDLE, U_RUN };
+  version_state_t: enum { V_WRITING, V_LIVE, V_DISCARDED };
+  phase_t: enum { J_IDLE, J_QUEUED, J_ACTIVE, J_CLOSING, J_DONE };
   fault_t: enum { F_NONE, F_QUOTA, F_RESIDUE, F_UNCORRECTABLE, F_ABORT };
 
   entry_t: record
@@ -51,7 +51,8 @@ type
     dst: hnd_t;
     state: entry_state_t;
     want: pos_t;             -- producer that program order reads
-    bound: pos_t;            -- version bound at issue
+    bound: pos_t;            -- source version bound at dispatch
+    charged: boolean;
     tries: 0 .. 2;
     outcome: outcome_t;
     peak: pages_t;           -- pages the job holds at this step in program order
@@ -61,7 +62,6 @@ type
     state: version_state_t;
     ref: ref_t;
     pages: 0 .. 1;
-    scratch: 0 .. 1;
   end;
 
   owner_t: record
@@ -77,13 +77,19 @@ type
     pos: pos_t;
   end;
 
+  retire_t: record
+    ctx: ctx_t;
+    pos: pos_t;
+  end;
+
   job_t: record
     phase: phase_t;
-    peak: peak_t;
-    reserve: pages_t;        -- reservation left
+    declared: peak_t;
+    peak: pages_t;           -- reservation held
+    used: pages_t;           -- charged, popped or not
     count: count_t;
     ended: boolean;          -- JOB_END dispatched
-    kill: boolean;
+    kill: boolean;           -- as seen by the scoreboard and the units
     fault: fault_t;
   end;
 
@@ -93,11 +99,14 @@ var
   job: array [ctx_t] of job_t;
   ent: array [ctx_t] of array [pos_t] of entry_t;
   ver: array [ctx_t] of array [pos_t] of version_t;
-  cur: array [ctx_t] of array [hnd_t] of pos_t;
-  inflight: array [ctx_t] of array [hnd_t] of pos_t;
+  scratch_pages: array [ctx_t] of array [pos_t] of 0 .. 1;
+  latest: array [ctx_t] of array [hnd_t] of pos_t;
+  committed: array [ctx_t] of array [hnd_t] of pos_t;
   shadow: array [ctx_t] of array [hnd_t] of pos_t;   -- handle map in program order
   owner: array [page_t] of owner_t;
   unit: array [unit_t] of unit_rec_t;
+  retire_queue: array [0 .. TOTAL_OPS - 1] of retire_t;
+  retire_count: queue_t;
   arrival: array [0 .. CTXS - 1] of ctx_t;
   arrivals: 0 .. CTXS;
   pool: pages_t;
@@ -157,11 +166,12 @@ begin
   return n;
 end;
 
--- HAZARDS
+-- SCOREBOARD VIEW
 
+-- An entry has retired for the scoreboard once its retire is sent.
 function retired(c: ctx_t; j: pos_t): boolean;
 begin
-  return ent[c][j].state = E_RETIRED;
+  return ent[c][j].state = E_RETIRING | ent[c][j].state = E_RETIRED;
 end;
 
 function blocked(c: ctx_t; i: pos_t): boolean;
@@ -182,25 +192,19 @@ begin
             return true;
           endif;
         endif;
-        if writes(ent[c][i].op) & reads(ent[c][j].op) then
-          if ent[c][j].src = ent[c][i].dst
-             & (ent[c][j].state = E_WAIT | ent[c][j].state = E_BIND_REQ) then
-            return true;
-          endif;
-        endif;
       endif;
     endif;
   endfor;
   return false;
 end;
 
--- Pages are granted to the writers of one context in program order.
-function older_writer_waiting(c: ctx_t; i: pos_t): boolean;
+-- Pages are charged to the writers of one context in program order.
+function older_uncharged(c: ctx_t; i: pos_t): boolean;
 begin
   for j: pos_t do
     if j < i then
-      if ent[c][j].state = E_WAIT then
-        if allocates(ent[c][j].op) then
+      if !retired(c, j) then
+        if allocates(ent[c][j].op) & !ent[c][j].charged then
           return true;
         endif;
       endif;
@@ -225,8 +229,8 @@ function in_flight(c: ctx_t): boolean;
 begin
   for j: pos_t do
     if j < job[c].count then
-      if ent[c][j].state = E_BIND_REQ | ent[c][j].state = E_RUN
-         | ent[c][j].state = E_RETRY | ent[c][j].state = E_RETIRE_REQ then
+      if ent[c][j].state = E_RUN | ent[c][j].state = E_RETRY
+         | ent[c][j].state = E_RETIRING then
         return true;
       endif;
     endif;
@@ -234,18 +238,28 @@ begin
   return false;
 end;
 
-function release_pending(c: ctx_t): boolean;
+function all_left(c: ctx_t): boolean;
 begin
-  for v: pos_t do
-    if v < job[c].count then
-      if !isundefined(ver[c][v].state) then
-        if ver[c][v].state = V_RELEASING then
-          return true;
-        endif;
+  for i: pos_t do
+    if i < job[c].count then
+      if !retired(c, i) then
+        return false;
       endif;
     endif;
   endfor;
-  return false;
+  return true;
+end;
+
+function all_applied(c: ctx_t): boolean;
+begin
+  for i: pos_t do
+    if i < job[c].count then
+      if ent[c][i].state != E_RETIRED then
+        return false;
+      endif;
+    endif;
+  endfor;
+  return true;
 end;
 
 function unit_busy_with(c: ctx_t): boolean;
@@ -260,17 +274,42 @@ begin
   return false;
 end;
 
-function all_retired(c: ctx_t): boolean;
+-- No retire of the context waits at the memory manager, so nothing that
+-- has retired can still lower its use.
+function settled(c: ctx_t): boolean;
 begin
-  for i: pos_t do
-    if i < job[c].count then
-      if !retired(c, i) then
+  for k: 0 .. TOTAL_OPS - 1 do
+    if !isundefined(retire_queue[k].ctx) then
+      if retire_queue[k].ctx = c then
         return false;
       endif;
     endif;
   endfor;
   return true;
 end;
+
+-- The producer has left the window clean, whether or not the memory
+-- manager has applied the commit yet.
+function producer_clean(c: ctx_t; j: pos_t): boolean;
+begin
+  if isundefined(ver[c][j].state) then
+    return false;
+  endif;
+  if ver[c][j].state = V_LIVE then
+    return true;
+  endif;
+  return ent[c][j].state = E_RETIRING & ent[c][j].outcome = COMMIT;
+end;
+
+function holds_version(c: ctx_t; v: pos_t): boolean;
+begin
+  if isundefined(ver[c][v].state) then
+    return false;
+  endif;
+  return ver[c][v].state = V_WRITING | ver[c][v].state = V_LIVE;
+end;
+
+-- PAGE COUNTS
 
 function pages_owned(c: ctx_t): pages_t;
 var n: pages_t;
@@ -298,30 +337,95 @@ begin
   return n;
 end;
 
+function versions_of(c: ctx_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for v: pos_t do
+    if !isundefined(ver[c][v].state) | !isundefined(scratch_pages[c][v]) then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
 -- MEMORY MANAGER ACTIONS
 
-procedure deref(c: ctx_t; v: pos_t);
+-- A closing context hands back what it no longer uses at once.
+procedure give_back(c: ctx_t; n: pages_t);
 begin
-  assert ver[c][v].state = V_LIVE | ver[c][v].state = V_WRITING
-    "reference dropped on a version that is not held";
-  assert ver[c][v].ref > 0 "reference count underflow";
-  ver[c][v].ref := ver[c][v].ref - 1;
-  if ver[c][v].ref = 0 then
-    ver[c][v].state := V_RELEASING;
+  job[c].used := job[c].used - n;
+  if job[c].phase = J_CLOSING then
+    job[c].peak := job[c].peak - n;
+    pool := pool + n;
   endif;
 end;
 
-procedure free_scratch(c: ctx_t; i: pos_t);
+procedure release(c: ctx_t; v: pos_t);
 begin
   for p: page_t do
     if !isundefined(owner[p].ctx) then
-      if owner[p].ctx = c & owner[p].version = i & owner[p].scratch then
+      if owner[p].ctx = c & owner[p].version = v & !owner[p].scratch then
         undefine owner[p];
       endif;
     endif;
   endfor;
-  ver[c][i].scratch := 0;
-  job[c].reserve := job[c].reserve + 1;
+  give_back(c, ver[c][v].pages);
+  undefine ver[c][v];
+end;
+
+procedure deref(c: ctx_t; v: pos_t);
+begin
+  if isundefined(ver[c][v].state) then
+    error "reference dropped on a released version";
+  endif;
+  assert ver[c][v].ref > 0 "reference count underflow";
+  ver[c][v].ref := ver[c][v].ref - 1;
+  if ver[c][v].ref = 0 then
+    release(c, v);
+  endif;
+end;
+
+procedure push_retire(c: ctx_t; i: pos_t);
+begin
+  retire_queue[retire_count].ctx := c;
+  retire_queue[retire_count].pos := i;
+  retire_count := retire_count + 1;
+end;
+
+procedure pop_retire();
+begin
+  for k: 0 .. TOTAL_OPS - 2 do
+    if isundefined(retire_queue[k + 1].ctx) then
+      undefine retire_queue[k];
+    else
+      retire_queue[k] := retire_queue[k + 1];
+    endif;
+  endfor;
+  undefine retire_queue[TOTAL_OPS - 1];
+  retire_count := retire_count - 1;
+end;
+
+-- The memory manager unmaps every handle as soon as the context closes.
+-- Retires still queued for it are applied afterwards, as discards.
+procedure start_close(c: ctx_t);
+var v: pos_t;
+begin
+  pool := pool + job[c].peak - job[c].used;
+  job[c].peak := job[c].used;
+  job[c].phase := J_CLOSING;
+  for h: hnd_t do
+    if !isundefined(latest[c][h]) then
+      v := latest[c][h];
+      undefine latest[c][h];
+      deref(c, v);
+    endif;
+    if !isundefined(committed[c][h]) then
+      v := committed[c][h];
+      undefine committed[c][h];
+      deref(c, v);
+    endif;
+  endfor;
 end;
 
 procedure raise_fault(c: ctx_t; f: fault_t);
@@ -329,17 +433,32 @@ begin
   if !job[c].kill then
     job[c].kill := true;
     job[c].fault := f;
+    if job[c].phase = J_ACTIVE then
+      start_close(c);
+    endif;
     for h: hnd_t do
       undefine shadow[c][h];
     endfor;
   endif;
 end;
 
-procedure retire_entry(c: ctx_t; i: pos_t);
+-- An entry that holds nothing at the memory manager leaves without a retire
+-- message.
+procedure send_retire(c: ctx_t; i: pos_t; o: outcome_t);
+var holds: boolean;
 begin
-  undefine ent[c][i];
-  ent[c][i].state := E_RETIRED;
+  holds := ent[c][i].charged | !isundefined(ent[c][i].bound)
+           | allocates(ent[c][i].op) & !isundefined(ver[c][i].state)
+           | ent[c][i].op = OP_FREE & o = COMMIT;
   occupancy := occupancy - 1;
+  if holds then
+    ent[c][i].outcome := o;
+    ent[c][i].state := E_RETIRING;
+    push_retire(c, i);
+  else
+    undefine ent[c][i];
+    ent[c][i].state := E_RETIRED;
+  endif;
 end;
 
 -- START
@@ -348,8 +467,9 @@ startstate
 begin
   for c: ctx_t do
     job[c].phase := J_IDLE;
+    undefine job[c].declared;
     undefine job[c].peak;
-    undefine job[c].reserve;
+    undefine job[c].used;
     job[c].count := 0;
     job[c].ended := false;
     job[c].kill := false;
@@ -357,10 +477,11 @@ begin
     for i: pos_t do
       undefine ent[c][i];
       undefine ver[c][i];
+      undefine scratch_pages[c][i];
     endfor;
     for h: hnd_t do
-      undefine cur[c][h];
-      undefine inflight[c][h];
+      undefine latest[c][h];
+      undefine committed[c][h];
       undefine shadow[c][h];
     endfor;
   endfor;
@@ -372,6 +493,10 @@ begin
     undefine unit[u].ctx;
     undefine unit[u].pos;
   endfor;
+  for k: 0 .. TOTAL_OPS - 1 do
+    undefine retire_queue[k];
+  endfor;
+  retire_count := 0;
   for k: 0 .. CTXS - 1 do
     undefine arrival[k];
   endfor;
@@ -391,20 +516,21 @@ ruleset c: ctx_t; p: peak_t do
   ==>
   begin
     job[c].phase := J_QUEUED;
-    job[c].peak := p;
+    job[c].declared := p;
     arrival[arrivals] := c;
     arrivals := arrivals + 1;
   end;
 end;
 
 rule "admit"
-  arrivals > 0 & job[arrival[0]].peak <= pool
+  arrivals > 0 & job[arrival[0]].declared <= pool
 ==>
 var c: ctx_t;
 begin
   c := arrival[0];
-  pool := pool - job[c].peak;
-  job[c].reserve := job[c].peak;
+  pool := pool - job[c].declared;
+  job[c].peak := job[c].declared;
+  job[c].used := 0;
   job[c].phase := J_ACTIVE;
   for k: 0 .. CTXS - 2 do
     if isundefined(arrival[k + 1]) then
@@ -417,7 +543,53 @@ begin
   arrivals := arrivals - 1;
 end;
 
--- EXPANDER
+-- DISPATCH AND BIND
+
+-- Binds go through one port in dispatch order, and each is applied before
+-- the next is taken, so dispatch and bind are one step here. Sources take
+-- the latest version of their handle, committed or not. A writer's new
+-- version starts with two references (latest mapping and writer binding),
+-- and the old latest version loses its mapping. FREE binds its handle to
+-- no version.
+procedure bind(c: ctx_t; i: pos_t);
+var v: pos_t;
+    d: hnd_t;
+begin
+  if reads(ent[c][i].op) then
+    if isundefined(latest[c][ent[c][i].src]) then
+      error "bind of an unmapped source";
+    endif;
+    v := latest[c][ent[c][i].src];
+    assert v = ent[c][i].want "source bound to a version other than its producer";
+    assert holds_version(c, v) "source bound to a version that is not held";
+    ver[c][v].ref := ver[c][v].ref + 1;
+    ent[c][i].bound := v;
+  endif;
+  if allocates(ent[c][i].op) then
+    d := ent[c][i].dst;
+    ver[c][i].state := V_WRITING;
+    ver[c][i].ref := 2;
+    ver[c][i].pages := 0;
+    if ent[c][i].op = OP_NTT then
+      scratch_pages[c][i] := 0;
+    endif;
+    if isundefined(latest[c][d]) then
+      latest[c][d] := i;
+    else
+      v := latest[c][d];
+      latest[c][d] := i;
+      deref(c, v);
+    endif;
+  elsif ent[c][i].op = OP_FREE then
+    d := ent[c][i].dst;
+    if isundefined(latest[c][d]) then
+      error "FREE of an unmapped handle";
+    endif;
+    v := latest[c][d];
+    undefine latest[c][d];
+    deref(c, v);
+  endif;
+end;
 
 procedure dispatch(c: ctx_t; op: op_t; src: hnd_t; dst: hnd_t);
 var i: pos_t;
@@ -426,7 +598,7 @@ begin
   i := job[c].count;
   ent[c][i].op := op;
   ent[c][i].state := E_WAIT;
-  ent[c][i].tries := 0;
+  ent[c][i].charged := false;
   held := live_handles(c);
   if reads(op) then
     ent[c][i].src := src;
@@ -437,8 +609,6 @@ begin
   endif;
   if allocates(op) then
     ent[c][i].peak := held + need(op);
-  endif;
-  if allocates(op) then
     shadow[c][dst] := i;
   elsif op = OP_FREE then
     undefine shadow[c][dst];
@@ -446,6 +616,7 @@ begin
   job[c].count := i + 1;
   dispatched := dispatched + 1;
   occupancy := occupancy + 1;
+  bind(c, i);
 end;
 
 function can_dispatch(c: ctx_t): boolean;
@@ -520,37 +691,63 @@ ruleset c: ctx_t do
   end;
 end;
 
--- SCOREBOARD ISSUE
+-- SCOREBOARD
 
 ruleset c: ctx_t; i: pos_t do
+  rule "reserve"
+    i < job[c].count & !job[c].kill
+    & ent[c][i].state = E_WAIT & allocates(ent[c][i].op) & !ent[c][i].charged
+    & !older_uncharged(c, i)
+    & job[c].used + need(ent[c][i].op) <= job[c].peak
+  ==>
+  begin
+    job[c].used := job[c].used + need(ent[c][i].op);
+    ent[c][i].charged := true;
+    undefine ent[c][i].peak;
+  end;
+
+  rule "quota fault"
+    i < job[c].count & !job[c].kill
+    & ent[c][i].state = E_WAIT & allocates(ent[c][i].op) & !ent[c][i].charged
+    & !older_uncharged(c, i)
+    & job[c].used + need(ent[c][i].op) > job[c].peak
+    & oldest_unretired(c, i)
+    & settled(c)
+  ==>
+  begin
+    assert ent[c][i].peak > job[c].declared "quota fault on a job within its declared peak";
+    raise_fault(c, F_QUOTA);
+  end;
+
   rule "issue"
     i < job[c].count & !job[c].kill
     & ent[c][i].state = E_WAIT
     & (allocates(ent[c][i].op) | ent[c][i].op = OP_STORE)
+    & (allocates(ent[c][i].op) -> ent[c][i].charged)
     & !blocked(c, i)
     & unit[unit_of(ent[c][i].op)].state = U_IDLE
-    & (allocates(ent[c][i].op) -> !older_writer_waiting(c, i))
-    & need(ent[c][i].op) <= job[c].reserve
   ==>
   var u: unit_t;
   begin
+    if reads(ent[c][i].op) then
+      assert producer_clean(c, ent[c][i].want) "source read before its producer retired clean";
+      assert holds_version(c, ent[c][i].bound) "source released before it is read";
+    endif;
     u := unit_of(ent[c][i].op);
-    unit[u].state := U_BOOKED;
+    unit[u].state := U_RUN;
     unit[u].ctx := c;
     unit[u].pos := i;
-    job[c].reserve := job[c].reserve - need(ent[c][i].op);
-    undefine ent[c][i].peak;
-    ent[c][i].state := E_BIND_REQ;
+    ent[c][i].tries := 1;
+    ent[c][i].state := E_RUN;
   end;
 
-  rule "issue FREE"
+  rule "retire FREE"
     i < job[c].count & !job[c].kill
     & ent[c][i].state = E_WAIT & ent[c][i].op = OP_FREE
     & !blocked(c, i)
   ==>
   begin
-    ent[c][i].outcome := COMMIT;
-    ent[c][i].state := E_RETIRE_REQ;
+    send_retire(c, i, COMMIT);
   end;
 
   rule "retire FENCE"
@@ -559,26 +756,9 @@ ruleset c: ctx_t; i: pos_t do
     & !blocked(c, i)
   ==>
   begin
-    retire_entry(c, i);
+    send_retire(c, i, COMMIT);
   end;
 
-  rule "quota fault"
-    i < job[c].count & !job[c].kill
-    & ent[c][i].state = E_WAIT & allocates(ent[c][i].op)
-    & !older_writer_waiting(c, i)
-    & need(ent[c][i].op) > job[c].reserve
-    & oldest_unretired(c, i)
-    & !release_pending(c)
-  ==>
-  begin
-    assert ent[c][i].peak > job[c].peak "quota fault on a job within its declared peak";
-    raise_fault(c, F_QUOTA);
-  end;
-end;
-
--- SCOREBOARD REPLIES AND COMPLETIONS
-
-ruleset c: ctx_t; i: pos_t do
   rule "reissue"
     i < job[c].count & ent[c][i].state = E_RETRY & !job[c].kill
     & unit[unit_of(ent[c][i].op)].state = U_IDLE
@@ -586,14 +766,13 @@ ruleset c: ctx_t; i: pos_t do
   var u: unit_t;
   begin
     u := unit_of(ent[c][i].op);
-    -- The reissue runs on the versions bound at the first issue.
     if reads(ent[c][i].op) then
-      assert ver[c][ent[c][i].bound].state = V_LIVE "reissue source no longer held";
       assert ent[c][i].bound = ent[c][i].want "reissue reads another version";
+      assert holds_version(c, ent[c][i].bound) "reissue source no longer held";
     endif;
     if allocates(ent[c][i].op) then
       assert ver[c][i].state = V_WRITING "reissue destination no longer held";
-      assert inflight[c][ent[c][i].dst] = i "reissue writes another version";
+      assert ver[c][i].pages = 1 "reissue lost its destination page";
     endif;
     unit[u].state := U_RUN;
     unit[u].ctx := c;
@@ -607,16 +786,10 @@ ruleset c: ctx_t; i: pos_t do
     & (ent[c][i].state = E_WAIT | ent[c][i].state = E_RETRY)
   ==>
   begin
-    if ent[c][i].state = E_WAIT then
-      retire_entry(c, i);
-    else
-      ent[c][i].outcome := DISCARD;
-      ent[c][i].state := E_RETIRE_REQ;
-    endif;
+    send_retire(c, i, DISCARD);
   end;
 end;
 
--- The completion is taken by the scoreboard in the step that sends it.
 procedure complete(u: unit_t; s: status_t);
 var c: ctx_t;
     i: pos_t;
@@ -630,168 +803,141 @@ begin
   undefine unit[u].ctx;
   undefine unit[u].pos;
   if job[c].kill then
-    ent[c][i].outcome := DISCARD;
-    ent[c][i].state := E_RETIRE_REQ;
+    send_retire(c, i, DISCARD);
   else
     switch s
     case ST_CLEAN:
-      ent[c][i].outcome := COMMIT;
-      ent[c][i].state := E_RETIRE_REQ;
+      send_retire(c, i, COMMIT);
     case ST_RESIDUE:
       if ent[c][i].tries = 1 then
         ent[c][i].state := E_RETRY;
       else
         raise_fault(c, F_RESIDUE);
-        ent[c][i].outcome := DISCARD;
-        ent[c][i].state := E_RETIRE_REQ;
+        send_retire(c, i, DISCARD);
       endif;
     case ST_UNCORRECTABLE:
       raise_fault(c, F_UNCORRECTABLE);
-      ent[c][i].outcome := DISCARD;
-      ent[c][i].state := E_RETIRE_REQ;
+      send_retire(c, i, DISCARD);
     case ST_ABORTED:
       error "aborted completion from a context that is not killed";
     endswitch;
   endif;
 end;
 
--- MEMORY MANAGER
+-- RETIRE AT THE MEMORY MANAGER
 
--- The bind reply is taken by the scoreboard in the same step, so the issue
--- to the unit carries the bound versions.
-procedure bind_reply(c: ctx_t; i: pos_t);
-var u: unit_t;
+-- Retires are applied in the order the scoreboard sent them. A commit of a
+-- closing context is applied as a discard.
+rule "apply retire"
+  retire_count > 0
+==>
+var c: ctx_t;
+    i: pos_t;
+    d: hnd_t;
+    v: pos_t;
+    commit: boolean;
+    popped: pages_t;
 begin
-  u := unit_of(ent[c][i].op);
-  if unit[u].state != U_BOOKED | unit[u].ctx != c | unit[u].pos != i then
-    error "bind reply for an entry that holds no unit";
+  c := retire_queue[0].ctx;
+  i := retire_queue[0].pos;
+  pop_retire();
+  if ent[c][i].state != E_RETIRING then
+    error "retire for an entry that has not left the window";
   endif;
-  if job[c].kill then
-    unit[u].state := U_IDLE;
-    undefine unit[u].ctx;
-    undefine unit[u].pos;
-    ent[c][i].outcome := DISCARD;
-    ent[c][i].state := E_RETIRE_REQ;
-  else
-    ent[c][i].tries := 1;
-    unit[u].state := U_RUN;
-    ent[c][i].state := E_RUN;
+  commit := ent[c][i].outcome = COMMIT & job[c].phase != J_CLOSING;
+  popped := 0;
+  if allocates(ent[c][i].op) & !isundefined(ver[c][i].state) then
+    popped := ver[c][i].pages;
   endif;
-end;
 
-ruleset c: ctx_t; i: pos_t do
-  rule "bind"
-    i < job[c].count & ent[c][i].state = E_BIND_REQ
-  ==>
-  var v: pos_t;
-      d: hnd_t;
-  begin
-    if reads(ent[c][i].op) then
-      if isundefined(cur[c][ent[c][i].src]) then
-        error "bind of an unmapped source";
-      endif;
-      v := cur[c][ent[c][i].src];
-      assert v = ent[c][i].want "source bound to a version other than its producer";
-      assert ver[c][v].state = V_LIVE "source bound before its producer retired clean";
-      ver[c][v].ref := ver[c][v].ref + 1;
-      ent[c][i].bound := v;
-    endif;
-    if allocates(ent[c][i].op) then
-      d := ent[c][i].dst;
-      if !isundefined(inflight[c][d]) then
-        error "second version in flight on one handle";
-      endif;
-      inflight[c][d] := i;
-      ver[c][i].state := V_WRITING;
-      ver[c][i].ref := 1;
-      ver[c][i].pages := 0;
-      ver[c][i].scratch := 0;
-    endif;
-    bind_reply(c, i);
-  end;
+  if !isundefined(ent[c][i].bound) then
+    deref(c, ent[c][i].bound);
+  endif;
 
-  rule "retire"
-    i < job[c].count & ent[c][i].state = E_RETIRE_REQ
-  ==>
-  var d: hnd_t;
-      old: pos_t;
-  begin
-    if ent[c][i].op = OP_FREE then
+  if ent[c][i].op = OP_FREE then
+    if commit then
       d := ent[c][i].dst;
-      if isundefined(cur[c][d]) then
-        error "FREE of an unmapped handle";
+      if isundefined(committed[c][d]) then
+        error "FREE of a handle with no committed version";
       endif;
-      old := cur[c][d];
-      undefine cur[c][d];
-      deref(c, old);
-    else
-      if reads(ent[c][i].op) then
-        deref(c, ent[c][i].bound);
-      endif;
-      if allocates(ent[c][i].op) then
-        d := ent[c][i].dst;
-        if isundefined(inflight[c][d]) then
-          error "retire of a writer with no version in flight";
-        endif;
-        if inflight[c][d] != i then
-          error "retire of a writer whose version is not in flight";
-        endif;
-        undefine inflight[c][d];
-        if ent[c][i].op = OP_NTT then
-          free_scratch(c, i);
-        endif;
-        if ent[c][i].outcome = COMMIT then
-          assert ver[c][i].pages = 1 "commit of a version with missing pages";
-          ver[c][i].state := V_LIVE;
-          for p: page_t do
-            if !isundefined(owner[p].ctx) then
-              if owner[p].ctx = c & owner[p].version = i & !owner[p].scratch then
-                owner[p].committed := true;
-              endif;
-            endif;
-          endfor;
-          if !isundefined(cur[c][d]) then
-            old := cur[c][d];
-            cur[c][d] := i;
-            deref(c, old);
-          else
-            cur[c][d] := i;
+      v := committed[c][d];
+      undefine committed[c][d];
+      deref(c, v);
+    endif;
+  elsif allocates(ent[c][i].op) & !isundefined(ver[c][i].state) then
+    d := ent[c][i].dst;
+    if commit then
+      assert ver[c][i].pages = 1 "commit of a version with missing pages";
+      ver[c][i].state := V_LIVE;
+      for p: page_t do
+        if !isundefined(owner[p].ctx) then
+          if owner[p].ctx = c & owner[p].version = i & !owner[p].scratch then
+            owner[p].committed := true;
           endif;
-        else
-          deref(c, i);
         endif;
+      endfor;
+      if isundefined(committed[c][d]) then
+        committed[c][d] := i;
+      else
+        v := committed[c][d];
+        assert v < i "commits of one handle out of program order";
+        committed[c][d] := i;
+        deref(c, v);
       endif;
+    else
+      ver[c][i].state := V_DISCARDED;
+      deref(c, i);
     endif;
-    retire_entry(c, i);
-  end;
+  endif;
 
-  rule "release version"
-    i < job[c].count & !isundefined(ver[c][i].state)
-    & ver[c][i].state = V_RELEASING
-  ==>
-  begin
+  -- The scratch page goes back with the retire, and so does any charge
+  -- for a destination page that was never popped.
+  if ent[c][i].op = OP_NTT & !isundefined(scratch_pages[c][i]) then
     for p: page_t do
       if !isundefined(owner[p].ctx) then
-        if owner[p].ctx = c & owner[p].version = i then
-          assert !owner[p].scratch "scratch page left on a released version";
+        if owner[p].ctx = c & owner[p].version = i & owner[p].scratch then
           undefine owner[p];
         endif;
       endif;
     endfor;
-    undefine ver[c][i];
-    job[c].reserve := job[c].reserve + 1;
-  end;
+    undefine scratch_pages[c][i];
+  endif;
+  if ent[c][i].charged then
+    give_back(c, need(ent[c][i].op) - popped);
+  endif;
+
+  undefine ent[c][i];
+  ent[c][i].state := E_RETIRED;
 end;
 
 -- UNITS
 
+function dst_missing(c: ctx_t; i: pos_t): boolean;
+begin
+  return ver[c][i].pages = 0;
+end;
+
+function scratch_missing(c: ctx_t; i: pos_t): boolean;
+begin
+  return ent[c][i].op = OP_NTT & scratch_pages[c][i] = 0;
+end;
+
+function unit_needs_page(u: unit_t): boolean;
+var c: ctx_t;
+    i: pos_t;
+begin
+  c := unit[u].ctx;
+  i := unit[u].pos;
+  if !allocates(ent[c][i].op) then
+    return false;
+  endif;
+  return dst_missing(c, i) | scratch_missing(c, i);
+end;
+
+-- A unit may still pop a page between the kill and its abort.
 ruleset u: unit_t; p: page_t do
   rule "allocate page"
-    unit[u].state = U_RUN & !job[unit[u].ctx].kill
-    & allocates(ent[unit[u].ctx][unit[u].pos].op)
-    & (ver[unit[u].ctx][unit[u].pos].pages = 0
-       | ent[unit[u].ctx][unit[u].pos].op = OP_NTT & ver[unit[u].ctx][unit[u].pos].scratch = 0)
-    & isundefined(owner[p].ctx)
+    unit[u].state = U_RUN & unit_needs_page(u) & isundefined(owner[p].ctx)
   ==>
   var c: ctx_t;
       i: pos_t;
@@ -804,31 +950,19 @@ ruleset u: unit_t; p: page_t do
     owner[p].ctx := c;
     owner[p].version := i;
     owner[p].committed := false;
-    if ver[c][i].pages = 0 then
+    if dst_missing(c, i) then
       owner[p].scratch := false;
       ver[c][i].pages := 1;
     else
       owner[p].scratch := true;
-      ver[c][i].scratch := 1;
+      scratch_pages[c][i] := 1;
     endif;
   end;
 end;
 
-function unit_needs_page(u: unit_t): boolean;
-var c: ctx_t;
-    i: pos_t;
-begin
-  c := unit[u].ctx;
-  i := unit[u].pos;
-  if !allocates(ent[c][i].op) then
-    return false;
-  endif;
-  return ver[c][i].pages = 0 | ent[c][i].op = OP_NTT & ver[c][i].scratch = 0;
-end;
-
 ruleset u: unit_t do
   rule "allocation stall"
-    unit[u].state = U_RUN & !job[unit[u].ctx].kill & unit_needs_page(u) & free_pages() = 0
+    unit[u].state = U_RUN & unit_needs_page(u) & free_pages() = 0
   ==>
   begin
     error "unit waits for a page inside its reservation";
@@ -853,7 +987,7 @@ ruleset u: unit_t; s: status_t do
     c := unit[u].ctx;
     i := unit[u].pos;
     if reads(ent[c][i].op) then
-      assert ver[c][ent[c][i].bound].state = V_LIVE "source released while being read";
+      assert holds_version(c, ent[c][i].bound) "source released while being read";
     endif;
     if s != ST_CLEAN then
       faults := faults + 1;
@@ -862,7 +996,7 @@ ruleset u: unit_t; s: status_t do
   end;
 end;
 
--- FAULTS AND JOB END
+-- FAULTS, CLOSE AND COMPLETION
 
 ruleset c: ctx_t do
   -- An abort is only taken while the context has work in flight. It then
@@ -875,50 +1009,31 @@ ruleset c: ctx_t do
     raise_fault(c, F_ABORT);
   end;
 
-  -- A killed context closes only when its last unit has reported, so an
-  -- aborted micro-operation cannot pop a page after its pages were returned.
-  rule "close"
-    job[c].phase = J_ACTIVE & (job[c].ended | job[c].kill)
-    & all_retired(c) & !unit_busy_with(c)
+  -- JOB_END retires once every older entry has left the window. The
+  -- memory manager may still hold their retires.
+  rule "job release"
+    job[c].phase = J_ACTIVE & job[c].ended & !job[c].kill & all_left(c)
   ==>
   begin
-    job[c].phase := J_CLOSE_REQ;
-  end;
-
-  rule "drop mappings"
-    job[c].phase = J_CLOSE_REQ
-  ==>
-  var v: pos_t;
-  begin
-    for h: hnd_t do
-      if !isundefined(inflight[c][h]) then
-        error "job closed with a version in flight";
-      endif;
-      if !isundefined(cur[c][h]) then
-        v := cur[c][h];
-        undefine cur[c][h];
-        deref(c, v);
-      endif;
-    endfor;
-    job[c].phase := J_RELEASE;
+    start_close(c);
   end;
 
   rule "completion record"
-    job[c].phase = J_RELEASE & !release_pending(c)
+    job[c].phase = J_CLOSING & all_applied(c)
+    & !unit_busy_with(c) & versions_of(c) = 0
+    & job[c].used = 0 & job[c].peak = 0
   ==>
   begin
     assert pages_owned(c) = 0 "context closed with pages still owned";
-    assert job[c].reserve = job[c].peak "reservation not returned in full";
-    pool := pool + job[c].peak;
     job[c].phase := J_DONE;
+    undefine job[c].declared;
     undefine job[c].peak;
-    undefine job[c].reserve;
+    undefine job[c].used;
     undefine job[c].ended;
     undefine job[c].kill;
     job[c].count := 0;
     for i: pos_t do
       undefine ent[c][i];
-      undefine ver[c][i];
     endfor;
     for h: hnd_t do
       undefine shadow[c][h];
@@ -948,54 +1063,101 @@ begin
   return n;
 end;
 
-function still_to_read(state: entry_state_t): boolean;
+-- References a version should have: its mappings, its writer's binding
+-- until the retire is applied, and the bindings of readers.
+function holders(c: ctx_t; v: pos_t): ref_t;
+var n: ref_t;
 begin
-  return state = E_WAIT | state = E_BIND_REQ
-         | state = E_RUN | state = E_RETRY;
+  n := 0;
+  for h: hnd_t do
+    if !isundefined(latest[c][h]) then
+      if latest[c][h] = v then
+        n := n + 1;
+      endif;
+    endif;
+    if !isundefined(committed[c][h]) then
+      if committed[c][h] = v then
+        n := n + 1;
+      endif;
+    endif;
+  endfor;
+  if !isundefined(ent[c][v].state) then
+    if ent[c][v].state != E_RETIRED then
+      n := n + 1;
+    endif;
+  endif;
+  for j: pos_t do
+    if !isundefined(ent[c][j].bound) then
+      if ent[c][j].bound = v then
+        n := n + 1;
+      endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function reserved(): pages_t;
+var n: pages_t;
+begin
+  n := 0;
+  for c: ctx_t do
+    if job[c].phase = J_ACTIVE | job[c].phase = J_CLOSING then
+      n := n + job[c].peak;
+    endif;
+  endfor;
+  return n;
 end;
 
 invariant "page owned by a version that is not held"
   forall p: page_t do
     !isundefined(owner[p].ctx)
-    -> (ver[owner[p].ctx][owner[p].version].state = V_WRITING
-        | ver[owner[p].ctx][owner[p].version].state = V_LIVE
-        | ver[owner[p].ctx][owner[p].version].state = V_RELEASING)
+    -> (owner[p].scratch -> !isundefined(scratch_pages[owner[p].ctx][owner[p].version]))
+       & (!owner[p].scratch -> !isundefined(ver[owner[p].ctx][owner[p].version].state))
   endforall;
 
 invariant "committed bit on a page that is not committed"
   forall p: page_t do
     !isundefined(owner[p].ctx)
     -> (owner[p].committed
-        -> ver[owner[p].ctx][owner[p].version].state != V_WRITING & !owner[p].scratch)
+        -> !owner[p].scratch & ver[owner[p].ctx][owner[p].version].state != V_WRITING
+           & ver[owner[p].ctx][owner[p].version].state != V_DISCARDED)
   endforall;
-
-invariant "pages outside the reservation"
-  forall c: ctx_t do
-    job[c].phase = J_ACTIVE | job[c].phase = J_CLOSE_REQ | job[c].phase = J_RELEASE
-    -> pages_owned(c) + job[c].reserve <= job[c].peak
-  endforall;
-
-invariant "reservations not backed by free pages"
-  free_pages() >= pool;
 
 invariant "version page count and owner table disagree"
   forall c: ctx_t do
     forall v: pos_t do
-      !isundefined(ver[c][v].state)
-      -> ver[c][v].pages = owned_by(c, v, false) & ver[c][v].scratch = owned_by(c, v, true)
+      (!isundefined(ver[c][v].state) -> ver[c][v].pages = owned_by(c, v, false))
+      & (!isundefined(scratch_pages[c][v]) -> scratch_pages[c][v] = owned_by(c, v, true))
     endforall
   endforall;
 
--- A reader that has not retired still needs the version program order gives it.
+invariant "pages outside the reservation"
+  forall c: ctx_t do
+    job[c].phase = J_ACTIVE | job[c].phase = J_CLOSING
+    -> pages_owned(c) <= job[c].used & job[c].used <= job[c].peak
+  endforall;
+
+invariant "reservations not conserved"
+  pool + reserved() = PAGES & free_pages() >= pool;
+
+invariant "reference count and holders disagree"
+  forall c: ctx_t do
+    forall v: pos_t do
+      !isundefined(ver[c][v].state)
+      -> ver[c][v].ref = holders(c, v)
+    endforall
+  endforall;
+
+-- A reader that has not retired still needs the version program order
+-- gives it.
 invariant "version released before its last reader"
   forall c: ctx_t do
     forall i: pos_t do
       i < job[c].count & !job[c].kill
       -> (!isundefined(ent[c][i].state)
-          -> (still_to_read(ent[c][i].state) & reads(ent[c][i].op)
-              -> (isundefined(ver[c][ent[c][i].want].state)
-                  -> !retired(c, ent[c][i].want))
-                 & (!isundefined(ver[c][ent[c][i].want].state)
-                  -> ver[c][ent[c][i].want].state != V_RELEASING)))
+          -> ((ent[c][i].state = E_WAIT | ent[c][i].state = E_RUN
+               | ent[c][i].state = E_RETRY)
+              & reads(ent[c][i].op)
+              -> holds_version(c, ent[c][i].want)))
     endforall
   endforall;

@@ -3,14 +3,14 @@
 const
   CTXS: 2;
   PAGES: 3;
-  VERSIONS: 3;
+  VERSIONS: 2;
   OPS: 3;            -- micro-operations per job, JOB_END not counted
-  TOTAL_OPS: 4;      -- micro-operations over both jobs
-  WINDOW: 3;
+  TOTAL_OPS: 3;      -- micro-operations over both jobs
+  WINDOW: 2;
   MAX_PEAK: 2;
   FAULTS: 2;
   ABORTS: 1;
-  MAX_REF: 3;
+  MAX_REF: 4;
 
 -- TYPES
 
@@ -25,33 +25,36 @@ type
   peak_t: 1 .. MAX_PEAK;
   unit_t: 0 .. 1;    -- 0 data DMA, 1 NTT
   ref_t: 0 .. MAX_REF;
+  delta_t: -2 .. 2;
 
   -- One handle per context, and NTT is in place. The last three values are
   -- expander inputs of a cycle, not micro-operations.
   op_t: enum { OP_LOAD, OP_STORE, OP_NTT, OP_FREE, OP_FENCE, OP_NONE, OP_END, OP_ABORT };
 
   entry_state_t: enum {
-    E_WAIT,
+    E_PORT,            -- in the bind port
     E_BIND,            -- BIND in the table pipeline
+    E_WAIT,
     E_RUN,
     E_RETRY,
-    E_RETIRE_WAIT,     -- RETIRE waiting for the table pipeline
-    E_RETIRE,          -- RETIRE or FREE in the table pipeline
+    E_DONE,            -- waiting for the retire port
+    E_RETIRING,        -- left the window, RETIRE not yet written
     E_RETIRED
   };
 
-  table_op_t: enum { T_BIND, T_RETIRE, T_FREE, T_DROP };
+  table_op_t: enum { T_BIND, T_RETIRE, T_SWEEP };
   status_t: enum { ST_RUN, ST_CLEAN, ST_RESIDUE, ST_UNCORRECTABLE, ST_ABORTED };
   result_t: enum { R_CLEAN, R_RESIDUE, R_UNCORRECTABLE };
-  unit_state_t: enum { U_IDLE, U_BOOKED, U_RUN, U_REPORT };
-  phase_t: enum { J_IDLE, J_QUEUED, J_ACTIVE, J_DROP, J_RELEASE, J_DONE };
+  unit_state_t: enum { U_IDLE, U_RUN, U_REPORT };
+  phase_t: enum { J_IDLE, J_QUEUED, J_ACTIVE, J_CLOSING, J_DONE };
 
   entry_t: record
     op: op_t;
     state: entry_state_t;
     want: pos_t;       -- producer that program order reads
-    src: vid_t;        -- bound source version
+    src: vid_t;        -- source version bound at dispatch
     dst: vid_t;        -- version being written
+    charged: boolean;
     tries: 0 .. 2;
     commit: boolean;
     peak: pages_t;
@@ -71,18 +74,25 @@ type
     committed: boolean;
   end;
 
-  -- Table pipeline register. The counts are the values read in T1.
+  -- Table pipeline register. The counts are the values read in T1. For a
+  -- BIND and a SWEEP, old is the latest version. For a RETIRE it is the
+  -- committed one, other is the source and new the version written.
   stage_t: record
     kind: table_op_t;
     ctx: ctx_t;
     pos: pos_t;
-    cur: vid_t;
-    cur_ref: ref_t;
-    wip: vid_t;
+    closing: boolean;
+    old: vid_t;
+    old_ref: ref_t;
+    other: vid_t;
+    other_ref: ref_t;
     new: vid_t;
     new_ref: ref_t;
-    src: vid_t;
-    src_ref: ref_t;
+  end;
+
+  retire_t: record
+    ctx: ctx_t;
+    pos: pos_t;
   end;
 
   unit_rec_t: record
@@ -94,11 +104,13 @@ type
 
   job_t: record
     phase: phase_t;
-    peak: peak_t;
-    reserve: pages_t;
+    declared: peak_t;
+    peak: pages_t;     -- reservation held
+    used: pages_t;     -- charged, popped or not
     count: count_t;
     ended: boolean;
     kill: boolean;
+    sweep: 0 .. 2;     -- 1 SWEEP in the table, 2 SWEEP written
     shadow: pos_t;     -- handle producer in program order
   end;
 
@@ -107,8 +119,8 @@ type
 var
   job: array [ctx_t] of job_t;
   ent: array [ctx_t] of array [pos_t] of entry_t;
-  cur: array [ctx_t] of vid_t;
-  wip: array [ctx_t] of vid_t;
+  latest: array [ctx_t] of vid_t;
+  committed: array [ctx_t] of vid_t;
   ver: array [vid_t] of version_t;
   owner: array [page_t] of owner_t;
   free_list: array [0 .. PAGES - 1] of page_t;
@@ -117,6 +129,7 @@ var
   vid_count: vcount_t;
   release_list: array [0 .. VERSIONS - 1] of vid_t;
   release_count: vcount_t;
+  retire_reg: retire_t;                   -- retire sent in the last cycle
   t1: stage_t;
   t2: stage_t;
   unit: array [unit_t] of unit_rec_t;
@@ -216,9 +229,10 @@ end;
 
 -- SCOREBOARD VIEW
 
+-- An entry has retired for the scoreboard once its retire is sent.
 function retired(c: ctx_t; j: pos_t): boolean;
 begin
-  return ent[c][j].state = E_RETIRED;
+  return ent[c][j].state = E_RETIRING | ent[c][j].state = E_RETIRED;
 end;
 
 function blocked(c: ctx_t; i: pos_t): boolean;
@@ -229,28 +243,7 @@ begin
         if ent[c][j].op = OP_FENCE | ent[c][i].op = OP_FENCE then
           return true;
         endif;
-        if reads(ent[c][i].op) & writes(ent[c][j].op) then
-          return true;
-        endif;
-        if writes(ent[c][i].op) & writes(ent[c][j].op) then
-          return true;
-        endif;
-        if writes(ent[c][i].op) & reads(ent[c][j].op)
-           & (ent[c][j].state = E_WAIT | ent[c][j].state = E_BIND) then
-          return true;
-        endif;
-      endif;
-    endif;
-  endfor;
-  return false;
-end;
-
-function older_writer_waiting(c: ctx_t; i: pos_t): boolean;
-begin
-  for j: pos_t do
-    if j < i then
-      if ent[c][j].state = E_WAIT then
-        if allocates(ent[c][j].op) then
+        if (reads(ent[c][i].op) | writes(ent[c][i].op)) & writes(ent[c][j].op) then
           return true;
         endif;
       endif;
@@ -271,11 +264,23 @@ begin
   return true;
 end;
 
-function all_retired(c: ctx_t): boolean;
+function all_left(c: ctx_t): boolean;
 begin
   for i: pos_t do
     if i < job[c].count then
       if !retired(c, i) then
+        return false;
+      endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+function all_applied(c: ctx_t): boolean;
+begin
+  for i: pos_t do
+    if i < job[c].count then
+      if ent[c][i].state != E_RETIRED then
         return false;
       endif;
     endif;
@@ -311,6 +316,20 @@ begin
   return n;
 end;
 
+function port_holds(): boolean;
+begin
+  for c: ctx_t do
+    for i: pos_t do
+      if i < job[c].count then
+        if ent[c][i].state = E_PORT then
+          return true;
+        endif;
+      endif;
+    endfor;
+  endfor;
+  return false;
+end;
+
 function table_holds(c: ctx_t): boolean;
 begin
   return !isundefined(t1.kind) & t1.ctx = c | !isundefined(t2.kind) & t2.ctx = c;
@@ -326,6 +345,17 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+-- Nothing that has retired can still lower the context's use.
+function settled(c: ctx_t): boolean;
+begin
+  if !isundefined(retire_reg.ctx) then
+    if retire_reg.ctx = c then
+      return false;
+    endif;
+  endif;
+  return !table_holds(c) & !release_holds(c);
 end;
 
 function versions_of(c: ctx_t): vcount_t;
@@ -369,29 +399,82 @@ begin
   return isundefined(ver[ent[c][i].dst].page);
 end;
 
+-- The producer has left the window clean, whether or not its RETIRE has
+-- been written.
+function producer_clean(c: ctx_t; v: vid_t): boolean;
+var j: pos_t;
+begin
+  if ver[v].committed then
+    return true;
+  endif;
+  j := ver[v].tag;
+  return ent[c][j].state = E_RETIRING & ent[c][j].commit;
+end;
+
+function holds_source(c: ctx_t; i: pos_t): boolean;
+var v: vid_t;
+begin
+  v := ent[c][i].src;
+  if isundefined(ver[v].ctx) then
+    return false;
+  endif;
+  return ver[v].ctx = c & ver[v].tag = ent[c][i].want & ver[v].ref > 0;
+end;
+
+-- RESERVATION COUNTERS
+
+-- A closing context hands back what it no longer uses at once.
+procedure give_back(c: ctx_t; n: pages_t);
+begin
+  job[c].used := job[c].used - n;
+  if job[c].phase = J_CLOSING then
+    job[c].peak := job[c].peak - n;
+    pool := pool + n;
+  endif;
+end;
+
+procedure start_close(c: ctx_t);
+begin
+  pool := pool + job[c].peak - job[c].used;
+  job[c].peak := job[c].used;
+  job[c].phase := J_CLOSING;
+  job[c].sweep := 0;
+end;
+
 -- TABLE PIPELINE
 
+procedure read_count(v: vid_t; var id: vid_t; var count: ref_t);
+begin
+  id := v;
+  count := ver[v].ref;
+end;
+
 procedure read_stage(var t2: stage_t);
+var c: ctx_t;
+    i: pos_t;
 begin
   undefine t2;
   if isundefined(t1.kind) then
     return;
   endif;
+  c := t1.ctx;
   t2.kind := t1.kind;
-  t2.ctx := t1.ctx;
-  if !isundefined(t1.pos) then
-    t2.pos := t1.pos;
+  t2.ctx := c;
+  t2.closing := job[c].phase = J_CLOSING;
+  if t1.kind != T_SWEEP then
+    i := t1.pos;
+    t2.pos := i;
   endif;
-  if !isundefined(cur[t1.ctx]) then
-    t2.cur := cur[t1.ctx];
-    t2.cur_ref := ver[cur[t1.ctx]].ref;
-  endif;
-  if !isundefined(wip[t1.ctx]) then
-    t2.wip := wip[t1.ctx];
-  endif;
+
   switch t1.kind
   case T_BIND:
-    if allocates(ent[t1.ctx][t1.pos].op) then
+    if t2.closing then
+      return;
+    endif;
+    if !isundefined(latest[c]) then
+      read_count(latest[c], t2.old, t2.old_ref);
+    endif;
+    if allocates(ent[c][i].op) then
       if vid_count = 0 then
         error "version list empty at bind";
       endif;
@@ -399,21 +482,26 @@ begin
       pop_vid();
     endif;
   case T_RETIRE:
-    if reads(ent[t1.ctx][t1.pos].op) then
-      t2.src := ent[t1.ctx][t1.pos].src;
-      t2.src_ref := ver[ent[t1.ctx][t1.pos].src].ref;
+    if !isundefined(committed[c]) then
+      read_count(committed[c], t2.old, t2.old_ref);
     endif;
-    if allocates(ent[t1.ctx][t1.pos].op) then
-      t2.new := ent[t1.ctx][t1.pos].dst;
-      t2.new_ref := ver[ent[t1.ctx][t1.pos].dst].ref;
+    if !isundefined(ent[c][i].src) then
+      read_count(ent[c][i].src, t2.other, t2.other_ref);
     endif;
-  else
+    if !isundefined(ent[c][i].dst) then
+      read_count(ent[c][i].dst, t2.new, t2.new_ref);
+    endif;
+  case T_SWEEP:
+    if !isundefined(latest[c]) then
+      read_count(latest[c], t2.old, t2.old_ref);
+    endif;
+    if !isundefined(committed[c]) then
+      read_count(committed[c], t2.other, t2.other_ref);
+    endif;
   endswitch;
 end;
 
--- Every count named by the operation is written once with the sum of its
--- deltas, taken from the value read in T1.
-procedure write_count(v: vid_t; base: ref_t; delta: -3 .. 3);
+procedure write_count(v: vid_t; base: ref_t; delta: delta_t);
 begin
   if base + delta < 0 then
     error "reference count underflow";
@@ -424,134 +512,135 @@ begin
   endif;
 end;
 
+-- Each count is written once, with the sum of its deltas and the value
+-- read in T1.
+procedure write_counts(d_old: delta_t; d_other: delta_t; d_new: delta_t);
+var a: delta_t;
+    b: delta_t;
+begin
+  a := d_old;
+  b := d_other;
+  if !isundefined(t2.old) & !isundefined(t2.other) then
+    if t2.old = t2.other then
+      a := a + b;
+      b := 0;
+    endif;
+  endif;
+  if a != 0 then
+    write_count(t2.old, t2.old_ref, a);
+  endif;
+  if b != 0 then
+    write_count(t2.other, t2.other_ref, b);
+  endif;
+  if d_new != 0 then
+    write_count(t2.new, t2.new_ref, d_new);
+  endif;
+end;
+
 procedure write_stage();
 var c: ctx_t;
     i: pos_t;
-    u: unit_t;
-    d_cur: -3 .. 3;
-    d_src: -3 .. 3;
-    d_new: -3 .. 3;
+    d_old: delta_t;
+    d_other: delta_t;
+    d_new: delta_t;
+    commit: boolean;
 begin
   if isundefined(t2.kind) then
     return;
   endif;
   c := t2.ctx;
-  if t2.kind != T_DROP then
-    i := t2.pos;
-  endif;
-  d_cur := 0;
-  d_src := 0;
+  d_old := 0;
+  d_other := 0;
   d_new := 0;
 
   switch t2.kind
   case T_BIND:
-    if reads(ent[c][i].op) then
-      if isundefined(t2.cur) then
-        error "bind of an unmapped handle";
+    i := t2.pos;
+    if !t2.closing then
+      if reads(ent[c][i].op) then
+        if isundefined(t2.old) then
+          error "bind of an unmapped handle";
+        endif;
+        if ver[t2.old].tag != ent[c][i].want | ver[t2.old].ctx != c then
+          error "source bound to a version other than its producer";
+        endif;
+        ent[c][i].src := t2.old;
+        d_old := d_old + 1;
       endif;
-      if ver[t2.cur].tag != ent[c][i].want | ver[t2.cur].ctx != c then
-        error "source bound to a version other than its producer";
+      if allocates(ent[c][i].op) then
+        if !isundefined(ver[t2.new].ctx) then
+          error "version number handed out twice";
+        endif;
+        ver[t2.new].ctx := c;
+        ver[t2.new].tag := i;
+        ver[t2.new].ref := 2;
+        ver[t2.new].committed := false;
+        latest[c] := t2.new;
+        ent[c][i].dst := t2.new;
+        if !isundefined(t2.old) then
+          d_old := d_old - 1;
+        endif;
+      elsif ent[c][i].op = OP_FREE then
+        if isundefined(t2.old) then
+          error "FREE of an unmapped handle";
+        endif;
+        undefine latest[c];
+        d_old := d_old - 1;
       endif;
-      assert ver[t2.cur].committed "source bound before its producer retired clean";
-      ent[c][i].src := t2.cur;
-      d_cur := 1;
+      write_counts(d_old, 0, 0);
     endif;
-    if allocates(ent[c][i].op) then
-      if !isundefined(t2.wip) then
-        error "second version in flight on one handle";
-      endif;
-      if !isundefined(ver[t2.new].ctx) then
-        error "version number handed out twice";
-      endif;
-      ver[t2.new].ctx := c;
-      ver[t2.new].tag := i;
-      ver[t2.new].ref := 1;
-      ver[t2.new].committed := false;
-      wip[c] := t2.new;
-      ent[c][i].dst := t2.new;
-    endif;
-    if !isundefined(t2.cur) & d_cur != 0 then
-      write_count(t2.cur, t2.cur_ref, d_cur);
-    endif;
-    u := unit_of(ent[c][i].op);
-    if unit[u].state != U_BOOKED | unit[u].ctx != c | unit[u].pos != i then
-      error "bind completes for an entry that holds no unit";
-    endif;
-    if job[c].kill then
-      unit[u].state := U_IDLE;
-      undefine unit[u].ctx;
-      undefine unit[u].pos;
-      ent[c][i].commit := false;
-      ent[c][i].state := E_RETIRE_WAIT;
-    else
-      unit[u].state := U_RUN;
-      ent[c][i].tries := 1;
-      ent[c][i].state := E_RUN;
-    endif;
+    ent[c][i].state := E_WAIT;
 
   case T_RETIRE:
-    if reads(ent[c][i].op) then
-      d_src := -1;
+    i := t2.pos;
+    commit := ent[c][i].commit & !t2.closing;
+    if !isundefined(t2.other) then
+      d_other := -1;
     endif;
-    if allocates(ent[c][i].op) then
-      if isundefined(t2.wip) then
-        error "retire of a writer with no version in flight";
+    if ent[c][i].op = OP_FREE then
+      if commit then
+        if isundefined(t2.old) then
+          error "FREE of a handle with no committed version";
+        endif;
+        undefine committed[c];
+        d_old := -1;
       endif;
-      if t2.wip != t2.new then
-        error "retire of a writer whose version is not in flight";
-      endif;
-      undefine wip[c];
-      if ent[c][i].commit then
+    elsif !isundefined(t2.new) then
+      if commit then
         if isundefined(ver[t2.new].page) then
           error "commit of a version without its page";
         endif;
         ver[t2.new].committed := true;
         owner[ver[t2.new].page].committed := true;
-        cur[c] := t2.new;
-        if !isundefined(t2.cur) then
-          d_cur := -1;
+        committed[c] := t2.new;
+        if !isundefined(t2.old) then
+          assert ver[t2.old].tag < i "commits of one handle out of program order";
+          d_old := -1;
         endif;
       else
         d_new := -1;
       endif;
     endif;
-    -- in-place: the source is the old current version
-    if !isundefined(t2.src) & !isundefined(t2.cur) then
-      if t2.src = t2.cur then
-        d_cur := d_cur + d_src;
-        d_src := 0;
+    if ent[c][i].charged & !isundefined(t2.new) then
+      if isundefined(ver[t2.new].page) then
+        give_back(c, 1);
       endif;
     endif;
-    if !isundefined(t2.cur) & d_cur != 0 then
-      write_count(t2.cur, t2.cur_ref, d_cur);
-    endif;
-    if !isundefined(t2.src) & d_src != 0 then
-      write_count(t2.src, t2.src_ref, d_src);
-    endif;
-    if !isundefined(t2.new) & d_new != 0 then
-      write_count(t2.new, t2.new_ref, d_new);
-    endif;
+    write_counts(d_old, d_other, d_new);
     undefine ent[c][i];
     ent[c][i].state := E_RETIRED;
 
-  case T_FREE:
-    if isundefined(t2.cur) then
-      error "FREE of an unmapped handle";
+  case T_SWEEP:
+    if !isundefined(t2.old) then
+      d_old := -1;
     endif;
-    undefine cur[c];
-    write_count(t2.cur, t2.cur_ref, -1);
-    undefine ent[c][i];
-    ent[c][i].state := E_RETIRED;
-
-  case T_DROP:
-    if !isundefined(t2.wip) then
-      error "mapping dropped with a version in flight";
+    if !isundefined(t2.other) then
+      d_other := -1;
     endif;
-    if !isundefined(t2.cur) then
-      undefine cur[c];
-      write_count(t2.cur, t2.cur_ref, -1);
-    endif;
-    job[c].phase := J_RELEASE;
+    undefine latest[c];
+    undefine committed[c];
+    write_counts(d_old, d_other, 0);
+    job[c].sweep := 2;
   endswitch;
 end;
 
@@ -570,10 +659,10 @@ begin
   if !isundefined(ver[v].page) then
     undefine owner[ver[v].page];
     push_page(ver[v].page);
+    give_back(c, 1);
   endif;
   undefine ver[v];
   push_vid(v);
-  job[c].reserve := job[c].reserve + 1;
 end;
 
 -- UNITS
@@ -590,11 +679,8 @@ begin
     return;
   endif;
   if reads(ent[c][i].op) then
-    if isundefined(ver[ent[c][i].src].ctx) then
+    if !holds_source(c, i) then
       error "source released while being read";
-    endif;
-    if ver[ent[c][i].src].ctx != c | ver[ent[c][i].src].tag != ent[c][i].want then
-      error "source version reused while being read";
     endif;
   endif;
   if unit_needs_page(u) then
@@ -613,9 +699,6 @@ var c: ctx_t;
     p: page_t;
     v: vid_t;
 begin
-  if !unit_needs_page(u) | job[unit[u].ctx].kill then
-    return;
-  endif;
   if free_count = 0 then
     error "unit waits for a page inside its reservation";
   endif;
@@ -652,25 +735,25 @@ begin
   undefine unit[u].status;
   if job[c].kill then
     ent[c][i].commit := false;
-    ent[c][i].state := E_RETIRE_WAIT;
+    ent[c][i].state := E_DONE;
     return;
   endif;
   switch s
   case ST_CLEAN:
     ent[c][i].commit := true;
-    ent[c][i].state := E_RETIRE_WAIT;
+    ent[c][i].state := E_DONE;
   case ST_RESIDUE:
     if ent[c][i].tries = 1 then
       ent[c][i].state := E_RETRY;
     else
       job[c].kill := true;
       ent[c][i].commit := false;
-      ent[c][i].state := E_RETIRE_WAIT;
+      ent[c][i].state := E_DONE;
     endif;
   case ST_UNCORRECTABLE:
     job[c].kill := true;
     ent[c][i].commit := false;
-    ent[c][i].state := E_RETIRE_WAIT;
+    ent[c][i].state := E_DONE;
   else
     error "aborted completion from a context that is not killed";
   endswitch;
@@ -697,18 +780,7 @@ begin
   if unit[unit_of(op)].state != U_IDLE then
     return false;
   endif;
-  if allocates(op) then
-    return !older_writer_waiting(c, i) & job[c].reserve >= 1;
-  endif;
-  return true;
-end;
-
-function quota_fault(c: ctx_t; i: pos_t): boolean;
-begin
-  return i < job[c].count & !job[c].kill
-         & ent[c][i].state = E_WAIT & allocates(ent[c][i].op)
-         & !older_writer_waiting(c, i) & job[c].reserve = 0
-         & oldest_unretired(c, i) & !release_holds(c) & !table_holds(c);
+  return !allocates(op) | ent[c][i].charged;
 end;
 
 function reissue_ready(c: ctx_t; i: pos_t): boolean;
@@ -717,82 +789,102 @@ begin
          & unit[unit_of(ent[c][i].op)].state = U_IDLE;
 end;
 
-procedure reissue(c: ctx_t; i: pos_t);
+procedure start_unit(c: ctx_t; i: pos_t);
 var u: unit_t;
 begin
   u := unit_of(ent[c][i].op);
-  if reads(ent[c][i].op) then
-    if isundefined(ver[ent[c][i].src].ctx) then
-      error "reissue source no longer held";
-    endif;
-    assert ver[ent[c][i].src].ctx = c & ver[ent[c][i].src].tag = ent[c][i].want
-      "reissue reads another version";
-  endif;
-  if allocates(ent[c][i].op) then
-    assert wip[c] = ent[c][i].dst & ver[ent[c][i].dst].tag = i
-      "reissue writes another version";
-    assert !isundefined(ver[ent[c][i].dst].page) "reissue lost its destination page";
-  endif;
   unit[u].state := U_RUN;
   unit[u].ctx := c;
   unit[u].pos := i;
+end;
+
+procedure reissue(c: ctx_t; i: pos_t);
+var v: vid_t;
+begin
+  if reads(ent[c][i].op) then
+    if !holds_source(c, i) then
+      error "reissue source no longer held";
+    endif;
+  endif;
+  if allocates(ent[c][i].op) then
+    v := ent[c][i].dst;
+    assert ver[v].ctx = c & ver[v].tag = i & !ver[v].committed
+      "reissue writes another version";
+    assert !isundefined(ver[v].page) "reissue lost its destination page";
+  endif;
+  start_unit(c, i);
   ent[c][i].tries := 2;
   ent[c][i].state := E_RUN;
 end;
 
-procedure start_table(var t1: stage_t; kind: table_op_t; c: ctx_t; i: pos_t);
-begin
-  t1.kind := kind;
-  t1.ctx := c;
-  if kind != T_DROP then
-    t1.pos := i;
-  endif;
-end;
-
--- Issue for one context, oldest entry first. Returns true if a table slot
--- was used.
-function issue_from(c: ctx_t; slot_free: boolean; var next1: stage_t): boolean;
-var u: unit_t;
+-- Issue for one context, oldest entry first, at most one entry a cycle.
+procedure issue_from(c: ctx_t);
 begin
   for i: pos_t do
     if reissue_ready(c, i) then
       reissue(c, i);
-      return false;
+      return;
     endif;
     if ready(c, i) then
-      switch ent[c][i].op
-      case OP_FENCE:
-        undefine ent[c][i];
-        ent[c][i].state := E_RETIRED;
-        return false;
-      case OP_FREE:
-        if slot_free then
-          ent[c][i].state := E_RETIRE;
-          start_table(next1, T_FREE, c, i);
-          return true;
-        endif;
-        return false;
+      if ent[c][i].op = OP_FREE | ent[c][i].op = OP_FENCE then
+        ent[c][i].commit := true;
+        ent[c][i].state := E_DONE;
       else
-        if slot_free then
-          u := unit_of(ent[c][i].op);
-          unit[u].state := U_BOOKED;
-          unit[u].ctx := c;
-          unit[u].pos := i;
-          if allocates(ent[c][i].op) then
-            job[c].reserve := job[c].reserve - 1;
-          endif;
+        if reads(ent[c][i].op) then
+          assert producer_clean(c, ent[c][i].src) "source read before its producer retired clean";
+        endif;
+        start_unit(c, i);
+        ent[c][i].tries := 1;
+        ent[c][i].state := E_RUN;
+      endif;
+      return;
+    endif;
+  endfor;
+end;
+
+-- The oldest uncharged writer of a context, if it is the oldest entry that
+-- has not retired and nothing retired can still lower the context's use.
+function quota_open(c: ctx_t): boolean;
+begin
+  if job[c].phase != J_ACTIVE then
+    return false;
+  endif;
+  for i: pos_t do
+    if i < job[c].count then
+      if !retired(c, i) & allocates(ent[c][i].op) & !ent[c][i].charged then
+        return oldest_unretired(c, i) & settled(c);
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- The reservation port takes the oldest uncharged writer of a context.
+-- Returns true if it charged one. The quota decision uses the state at the
+-- start of the cycle.
+function reserve_for(c: ctx_t; open: boolean): boolean;
+begin
+  if job[c].phase != J_ACTIVE | job[c].kill then
+    return false;
+  endif;
+  for i: pos_t do
+    if i < job[c].count then
+      if !retired(c, i) & allocates(ent[c][i].op) & !ent[c][i].charged then
+        if ent[c][i].state != E_WAIT then
+          return false;
+        endif;
+        if job[c].used < job[c].peak then
+          job[c].used := job[c].used + 1;
+          ent[c][i].charged := true;
           undefine ent[c][i].peak;
-          ent[c][i].state := E_BIND;
-          start_table(next1, T_BIND, c, i);
           return true;
         endif;
+        if open then
+          assert ent[c][i].peak > job[c].declared "quota fault on a job within its declared peak";
+          job[c].kill := true;
+        endif;
         return false;
-      endswitch;
-    endif;
-    if quota_fault(c, i) then
-      assert ent[c][i].peak > job[c].peak "quota fault on a job within its declared peak";
-      job[c].kill := true;
-      return false;
+      endif;
     endif;
   endfor;
   return false;
@@ -827,6 +919,7 @@ begin
   endswitch;
 end;
 
+-- A micro-operation is taken only while the bind port is free.
 procedure dispatch(c: ctx_t; op: op_t);
 var i: pos_t;
 begin
@@ -843,9 +936,13 @@ begin
     undefine job[c].shadow;
     return;
   endif;
+  if port_holds() then
+    return;
+  endif;
   i := job[c].count;
   ent[c][i].op := op;
-  ent[c][i].state := E_WAIT;
+  ent[c][i].state := E_PORT;
+  ent[c][i].charged := false;
   if reads(op) then
     ent[c][i].want := job[c].shadow;
   endif;
@@ -869,14 +966,16 @@ startstate
 begin
   for c: ctx_t do
     job[c].phase := J_IDLE;
+    undefine job[c].declared;
     undefine job[c].peak;
-    undefine job[c].reserve;
+    undefine job[c].used;
     job[c].count := 0;
     job[c].ended := false;
     job[c].kill := false;
+    undefine job[c].sweep;
     undefine job[c].shadow;
-    undefine cur[c];
-    undefine wip[c];
+    undefine latest[c];
+    undefine committed[c];
     for i: pos_t do
       undefine ent[c][i];
     endfor;
@@ -903,6 +1002,7 @@ begin
     push_vid(v);
   endfor;
   release_count := 0;
+  undefine retire_reg;
   undefine t1;
   undefine t2;
   for u: unit_t do
@@ -931,20 +1031,21 @@ ruleset c: ctx_t; p: peak_t do
   ==>
   begin
     job[c].phase := J_QUEUED;
-    job[c].peak := p;
+    job[c].declared := p;
     arrival[arrivals] := c;
     arrivals := arrivals + 1;
   end;
 end;
 
 rule "admit"
-  arrivals > 0 & job[arrival[0]].peak <= pool
+  arrivals > 0 & job[arrival[0]].declared <= pool
 ==>
 var c: ctx_t;
 begin
   c := arrival[0];
-  pool := pool - job[c].peak;
-  job[c].reserve := job[c].peak;
+  pool := pool - job[c].declared;
+  job[c].peak := job[c].declared;
+  job[c].used := 0;
   job[c].phase := J_ACTIVE;
   for k: 0 .. CTXS - 2 do
     if isundefined(arrival[k + 1]) then
@@ -964,7 +1065,6 @@ begin
   return forall c: ctx_t do job[c].phase = J_DONE endforall;
 end;
 
-
 function status_of(r: result_t): status_t;
 begin
   switch r
@@ -977,39 +1077,115 @@ begin
   endswitch;
 end;
 
-procedure take_one_completion(first: ctx_t);
+function holds_anything(c: ctx_t; i: pos_t): boolean;
 begin
-  if unit[0].state = U_REPORT & unit[1].state = U_REPORT then
-    if unit[1].ctx = first & unit[0].ctx != first then
-      take_completion(1);
+  return ent[c][i].charged | !isundefined(ent[c][i].src) | !isundefined(ent[c][i].dst)
+         | ent[c][i].op = OP_FREE & ent[c][i].commit;
+end;
+
+-- One entry leaves the window per cycle. Its RETIRE enters T1 in the next
+-- cycle, ahead of any other table operation.
+procedure retire_one(first: ctx_t; second: ctx_t);
+var c: ctx_t;
+begin
+  for k: 0 .. 1 do
+    if k = 0 then
+      c := first;
     else
-      take_completion(0);
+      c := second;
     endif;
-  elsif unit[0].state = U_REPORT then
-    take_completion(0);
-  elsif unit[1].state = U_REPORT then
-    take_completion(1);
-  endif;
-end;
-
--- A context closes once its last entry has retired and no unit or table
--- operation still holds its work.
-function may_close(c: ctx_t): boolean;
-begin
-  return job[c].phase = J_ACTIVE & (job[c].ended | job[c].kill)
-         & all_retired(c) & !unit_holds(c) & !table_holds(c);
-end;
-
-function retire_waiting(c: ctx_t): boolean;
-begin
-  for i: pos_t do
-    if i < job[c].count then
-      if ent[c][i].state = E_RETIRE_WAIT then
-        return true;
+    for i: pos_t do
+      if i < job[c].count then
+        if ent[c][i].state = E_DONE then
+          if holds_anything(c, i) then
+            ent[c][i].state := E_RETIRING;
+            retire_reg.ctx := c;
+            retire_reg.pos := i;
+          else
+            undefine ent[c][i];
+            ent[c][i].state := E_RETIRED;
+          endif;
+          return;
+        endif;
       endif;
+    endfor;
+  endfor;
+end;
+
+-- A writer's BIND waits in the port until a version number is free for
+-- it, counting the one that a BIND now in T1 will pop.
+function bind_waiting(): boolean;
+var spare: vcount_t;
+begin
+  spare := vid_count;
+  if !isundefined(t1.kind) then
+    if t1.kind = T_BIND & job[t1.ctx].phase != J_CLOSING
+       & allocates(ent[t1.ctx][t1.pos].op) & spare > 0 then
+      spare := spare - 1;
     endif;
+  endif;
+  for c: ctx_t do
+    for i: pos_t do
+      if i < job[c].count then
+        if ent[c][i].state = E_PORT then
+          return job[c].phase = J_CLOSING | !allocates(ent[c][i].op) | spare > 0;
+        endif;
+      endif;
+    endfor;
   endfor;
   return false;
+end;
+
+procedure start_table(var t1: stage_t; kind: table_op_t; c: ctx_t);
+begin
+  t1.kind := kind;
+  t1.ctx := c;
+end;
+
+procedure select_table(var next1: stage_t; first: ctx_t; second: ctx_t);
+var c: ctx_t;
+begin
+  undefine next1;
+  if !isundefined(retire_reg.ctx) then
+    start_table(next1, T_RETIRE, retire_reg.ctx);
+    next1.pos := retire_reg.pos;
+    undefine retire_reg;
+    return;
+  endif;
+  if bind_waiting() then
+    for c: ctx_t do
+      for i: pos_t do
+        if i < job[c].count then
+          if ent[c][i].state = E_PORT then
+            start_table(next1, T_BIND, c);
+            next1.pos := i;
+            ent[c][i].state := E_BIND;
+          endif;
+        endif;
+      endfor;
+    endfor;
+    return;
+  endif;
+  for k: 0 .. 1 do
+    if k = 0 then
+      c := first;
+    else
+      c := second;
+    endif;
+    if job[c].phase = J_CLOSING & job[c].sweep = 0 then
+      start_table(next1, T_SWEEP, c);
+      job[c].sweep := 1;
+      return;
+    endif;
+  endfor;
+end;
+
+-- A context completes once it holds nothing anywhere.
+function may_complete(c: ctx_t): boolean;
+begin
+  return job[c].phase = J_CLOSING & job[c].sweep = 2 & all_applied(c)
+         & !unit_holds(c) & !table_holds(c) & !release_holds(c)
+         & versions_of(c) = 0 & job[c].used = 0 & job[c].peak = 0;
 end;
 
 -- A unit result is set before the cycle that reports it. A unit with no
@@ -1034,16 +1210,16 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
   rule "cycle"
     op_valid(dc, op) & !all_done()
   ==>
-  var slot_free: boolean;
-      second: ctx_t;
-      rc: ctx_t;
+  var second: ctx_t;
       next1: stage_t;
       next2: stage_t;
       killed: array [ctx_t] of boolean;
+      open: array [ctx_t] of boolean;
       running: array [unit_t] of boolean;
   begin
     for c: ctx_t do
       killed[c] := job[c].kill;
+      open[c] := quota_open(c);
       if c != first then
         second := c;
       endif;
@@ -1052,53 +1228,24 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
       running[u] := unit[u].state = U_RUN;
     endfor;
 
+    -- table slot
+    select_table(next1, first, second);
+
     -- scoreboard decisions on registered state
-
-    -- retire requests win the table slot
-    undefine next1;
-    slot_free := true;
-    if retire_waiting(first) then
-      rc := first;
-    elsif retire_waiting(second) then
-      rc := second;
-    else
-      undefine rc;
+    retire_one(first, second);
+    issue_from(first);
+    issue_from(second);
+    if !reserve_for(first, open[first]) then
+      if reserve_for(second, open[second]) then
+      endif;
     endif;
-    if !isundefined(rc) then
-      for i: pos_t do
-        if slot_free & i < job[rc].count then
-          if ent[rc][i].state = E_RETIRE_WAIT then
-            ent[rc][i].state := E_RETIRE;
-            start_table(next1, T_RETIRE, rc, i);
-            slot_free := false;
-          endif;
-        endif;
-      endfor;
-    endif;
+    for u: unit_t do
+      if unit[u].state = U_REPORT then
+        take_completion(u);
+      endif;
+    endfor;
 
-    -- issue
-    if issue_from(first, slot_free, next1) then
-      slot_free := false;
-    endif;
-    if issue_from(second, slot_free, next1) then
-      slot_free := false;
-    endif;
-
-    -- job end and fault close
-    if slot_free & may_close(first) then
-      job[first].phase := J_DROP;
-      start_table(next1, T_DROP, first, 0);
-      slot_free := false;
-    elsif slot_free & may_close(second) then
-      job[second].phase := J_DROP;
-      start_table(next1, T_DROP, second, 0);
-      slot_free := false;
-    endif;
-
-    take_one_completion(first);
-
-    -- units, release engine, table pipeline
-
+    -- units
     for u: unit_t do
       if running[u] then
         if isundefined(result[u]) then
@@ -1115,6 +1262,7 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
       allocate(1);
     endif;
 
+    -- release engine and table pipeline
     release_step();
 
     -- T1 reads what T2 writes in the same cycle.
@@ -1123,13 +1271,24 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
     t1 := next1;
     t2 := next2;
 
+    -- close and completion
     for c: ctx_t do
-      if job[c].phase = J_RELEASE & versions_of(c) = 0 then
-        assert job[c].reserve = job[c].peak "reservation not returned in full";
-        pool := pool + job[c].peak;
+      if job[c].phase = J_ACTIVE then
+        if killed[c] then
+          start_close(c);
+        elsif job[c].ended & !job[c].kill & all_left(c) then
+          start_close(c);
+        endif;
+      endif;
+    endfor;
+    for c: ctx_t do
+      if may_complete(c) then
+        assert job[c].used = 0 & job[c].peak = 0 "reservation not returned in full";
         job[c].phase := J_DONE;
+        undefine job[c].declared;
         undefine job[c].peak;
-        undefine job[c].reserve;
+        undefine job[c].used;
+        undefine job[c].sweep;
         job[c].ended := false;
         job[c].kill := false;
         job[c].count := 0;
@@ -1139,17 +1298,14 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
       endif;
     endfor;
 
-    -- kill drops waiting entries and discards retries
+    -- a kill drops waiting entries and discards retries
     for c: ctx_t do
-      if killed[c] & job[c].phase = J_ACTIVE then
+      if killed[c] & (job[c].phase = J_ACTIVE | job[c].phase = J_CLOSING) then
         for i: pos_t do
           if i < job[c].count then
-            if ent[c][i].state = E_WAIT then
-              undefine ent[c][i];
-              ent[c][i].state := E_RETIRED;
-            elsif ent[c][i].state = E_RETRY then
+            if ent[c][i].state = E_WAIT | ent[c][i].state = E_RETRY then
               ent[c][i].commit := false;
-              ent[c][i].state := E_RETIRE_WAIT;
+              ent[c][i].state := E_DONE;
             endif;
           endif;
         endfor;
@@ -1157,7 +1313,6 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
     endfor;
 
     -- expander input
-
     dispatch(dc, op);
     for c: ctx_t do
       if job[c].phase = J_ACTIVE then
@@ -1179,6 +1334,67 @@ begin
 end;
 
 -- PROPERTIES
+
+function holders(v: vid_t): ref_t;
+var n: ref_t;
+    c: ctx_t;
+begin
+  n := 0;
+  c := ver[v].ctx;
+  if !isundefined(latest[c]) then
+    if latest[c] = v then
+      n := n + 1;
+    endif;
+  endif;
+  if !isundefined(committed[c]) then
+    if committed[c] = v then
+      n := n + 1;
+    endif;
+  endif;
+  for i: pos_t do
+    if !isundefined(ent[c][i].state) then
+      if ent[c][i].state != E_RETIRED then
+        if !isundefined(ent[c][i].src) then
+          if ent[c][i].src = v then
+            n := n + 1;
+          endif;
+        endif;
+        if !isundefined(ent[c][i].dst) then
+          if ent[c][i].dst = v then
+            n := n + 1;
+          endif;
+        endif;
+      endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function reserved(): pages_t;
+var n: pages_t;
+begin
+  n := 0;
+  for c: ctx_t do
+    if job[c].phase = J_ACTIVE | job[c].phase = J_CLOSING then
+      n := n + job[c].peak;
+    endif;
+  endfor;
+  return n;
+end;
+
+function pages_owned(c: ctx_t): pages_t;
+var n: pages_t;
+begin
+  n := 0;
+  for p: page_t do
+    if !isundefined(owner[p].ctx) then
+      if owner[p].ctx = c then
+        n := n + 1;
+      endif;
+    endif;
+  endfor;
+  return n;
+end;
 
 invariant "page owner and version disagree"
   forall p: page_t do
@@ -1211,21 +1427,31 @@ invariant "committed bit on a page that is not committed"
     -> (owner[p].committed -> ver[owner[p].version].committed)
   endforall;
 
-invariant "reservations not backed by free pages"
-  free_count >= pool;
+invariant "reservations not conserved"
+  pool + reserved() = PAGES & free_count >= pool
+  & forall c: ctx_t do
+      job[c].phase = J_ACTIVE | job[c].phase = J_CLOSING
+      -> pages_owned(c) <= job[c].used & job[c].used <= job[c].peak
+    endforall;
+
+invariant "version number in use and free"
+  forall k: 0 .. VERSIONS - 1 do
+    !isundefined(vid_list[k]) -> isundefined(ver[vid_list[k]].ctx)
+  endforall;
+
+invariant "reference count and holders disagree"
+  forall v: vid_t do
+    !isundefined(ver[v].ctx) -> ver[v].ref = holders(v)
+  endforall;
 
 invariant "version released before its last reader"
   forall c: ctx_t do
     forall i: pos_t do
       i < job[c].count & !job[c].kill & job[c].phase = J_ACTIVE
       -> (!isundefined(ent[c][i].state)
-          -> ((ent[c][i].state = E_WAIT | ent[c][i].state = E_BIND
-               | ent[c][i].state = E_RUN | ent[c][i].state = E_RETRY)
+          -> ((ent[c][i].state = E_WAIT | ent[c][i].state = E_RUN
+               | ent[c][i].state = E_RETRY)
               & reads(ent[c][i].op)
-              -> (retired(c, ent[c][i].want)
-                  -> exists v: vid_t do
-                       !isundefined(ver[v].ctx)
-                       & ver[v].ctx = c & ver[v].tag = ent[c][i].want & ver[v].ref > 0
-                     endexists)))
+              -> holds_source(c, i)))
     endforall
   endforall;
