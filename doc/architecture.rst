@@ -2232,7 +2232,7 @@ Events in one cycle
 Protocol model
 ~~~~~~~~~~~~~~
 
-The protocol model binds at issue, as the plan did. Its rules map onto this design as follows.
+The protocol models in the protocol model note bind at dispatch, as this design does. Their rules map onto the scoreboard as follows.
 
 - Rule 1 (an entry counts as retired only once the memory manager has applied its retire). The
   retire port has no acknowledge. Its place is taken by the ordering rules of the reservation
@@ -2242,8 +2242,8 @@ The protocol model binds at issue, as the plan did. Its rules map onto this desi
 - Rule 2 (write after read) does not apply, because a reader is bound at dispatch.
 - Rule 3 holds, except that the charge is made at the reservation request, before issue.
 - Rule 4 holds for the scoreboard's part (next writer to be granted, oldest entry). The release
-  queue and table pipeline terms are covered by the answer rule of the reservation section, since
-  the scoreboard cannot see them.
+  queue and table pipeline terms come from the memory manager as ``rsv_rsp_final``, since the
+  scoreboard cannot see them. A refusal that is not final does not fault the context.
 - Rule 6 differs. An unissued entry already holds its bindings, so a kill drops it through a
   discarding retire pulse.
 - Rule 9 does not hold. With binding at dispatch a handle has one version in flight per unretired
