@@ -29,6 +29,7 @@ module lmf_sb_slot (
     input wire                     rsv_ask,
     input wire                     rsv_answer,
     input wire                     rsv_fit,
+    input wire                     rsv_final,
     input wire                     ctx_retire,  // an entry of this context leaves the window
     input wire                     retire,
 
@@ -158,8 +159,10 @@ module lmf_sb_slot (
       end
       RSV_OPEN: begin
         if (rsv_answer) begin
+          // A refusal that is not final asks again, because the memory manager is still
+          // returning pages of this context and no further retire may come to wake the writer.
           if (rsv_fit) rsv_next = RSV_FIT;
-          else if (again_reg || ctx_retire) rsv_next = RSV_NEED;
+          else if (again_reg || ctx_retire || !rsv_final) rsv_next = RSV_NEED;
           else rsv_next = RSV_IDLE;
         end else if (ctx_retire) begin
           again_next = 1'b1;

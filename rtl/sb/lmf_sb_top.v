@@ -585,6 +585,7 @@ module lmf_sb_top (
           .rsv_ask        (rsv_ask[i]),
           .rsv_answer     (rsv_answer[i]),
           .rsv_fit        (rsv_rsp_fit),
+          .rsv_final      (rsv_rsp_final),
           .ctx_retire     (slot_ctx_retire[i]),
           .retire         (retire_grant[i]),
           .valid          (slot_valid[i]),
