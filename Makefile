@@ -27,7 +27,7 @@ SYNTH_UNITS := \
 	lmf_bfly_r4:rtl/common/lmf_bfly_r4.v \
 	lmf_spm_slice:rtl/spm/lmf_spm_slice.v
 
-.PHONY: help test lint elab model synth-unit clean
+.PHONY: help test lint elab model synth-unit mutants clean
 
 help:
 	@echo "make test         unit and top-level tests in Verilator and Icarus"
@@ -35,6 +35,7 @@ help:
 	@echo "make elab         Yosys elaboration, no latch, loop, undriven or multiply driven net"
 	@echo "make model        Murphi protocol models (not in CI)"
 	@echo "make synth-unit   ASAP7 slow-corner synthesis and timing of the critical units"
+	@echo "make mutants      one-line RTL faults from dv/mutants.tsv against their unit tests (not in CI)"
 	@echo "make clean        remove build/"
 	@echo "JOBS=n sets the parallel job count (default $(JOBS))."
 
@@ -54,6 +55,9 @@ model:
 
 synth-unit:
 	@printf '%s\n' $(SYNTH_UNITS) | xargs -P $(JOBS) -n 1 syn/synth_unit.sh build/synth-unit
+
+mutants:
+	JOBS=$(JOBS) dv/scripts/mutants_run.sh
 
 clean:
 	rm -rf build
