@@ -179,6 +179,156 @@ def test_extraction():
     check("extraction mask by the index rule", same(mask, expected) and int(body) == int(b[index]))
 
 
+# TWIDDLE TABLES AND CONSTANT-GEOMETRY PASSES
+
+def test_twiddle_tables():
+    lengths = {256: [52, 53, 53, 55, 55, 63, 63], 64: [20, 22, 22, 30, 30, 62, 62],
+               16: [13, 21, 21, 53, 53, 181, 181]}
+    for lanes, beats in lengths.items():
+        check(f"table lengths at {lanes} lanes",
+              [m.table_beats(1 << n, lanes) for n in range(10, 17)] == beats)
+    for lanes, n in ((16, 1024), (16, 2048), (64, 8192), (256, 4096), (256, 32768), (256, 65536)):
+        q = m.ntt_primes(31, n)[0]
+        psi = m.primitive_root_2n(q, n)
+        a = random_poly(n, q)
+        forward = m.compact_twiddle_table(q, n, psi, lanes)
+        inverse = m.compact_twiddle_table(q, n, psi, lanes, inverse=True)
+        check(f"table transform N={n} at {lanes} lanes",
+              same(m.ntt_from_table(a, q, forward, lanes), m.ntt(a, q, psi)))
+        check(f"table inverse N={n} at {lanes} lanes",
+              same(m.intt_from_table(m.ntt(a, q, psi), q, inverse, lanes), a))
+        check(f"table inverse with M(N^-1) N={n}",
+              same(m.intt_from_table(m.ntt(a, q, psi), q, inverse, lanes,
+                                     int(m.to_mont(pow(n, -1, q), q))), a))
+
+
+# GADGET DECOMPOSITION
+
+def test_decompose():
+    q = m.ntt_primes(31, 1024)[0]
+    for base_log, levels in ((7, 3), (10, 2), (4, 5), (1, 8)):
+        x = random_poly(2048, q)
+        digits = m.decompose(x, q, base_log, levels)
+        base = 1 << base_log
+        signed = np.where(digits > q // 2, digits.astype(np.int64) - q, digits.astype(np.int64))
+        check(f"digits in range B=2^{base_log}",
+              signed.min() >= -base // 2 and signed.max() < base // 2)
+        value = sum(signed[j].astype(object) * base ** (levels - 1 - j) for j in range(levels))
+        rounded = [(int(w) * base ** levels + q // 2) // q % base ** levels for w in x]
+        check(f"digits rebuild the rounded word B=2^{base_log} l={levels}",
+              all((int(v) - r) % base ** levels == 0 for v, r in zip(value, rounded)))
+        weights = m.gadget_weights(q, base_log, levels)
+        rebuilt = sum(signed[j].astype(object) * weights[j] for j in range(levels))
+        error = max(abs((int(w) - int(r) + q // 2) % q - q // 2) for w, r in zip(x, rebuilt))
+        check(f"gadget rebuild error B=2^{base_log} l={levels}",
+              error <= q // base ** levels + levels * base)
+    x = np.array([0, q - 1, q // 2, 1], dtype=np.uint64)
+    by_hand = []
+    for word in x:
+        value = (int(word) * 2 ** 6 + q // 2) // q % 2 ** 6
+        low = value % 8
+        carry = int(low >= 4)
+        high = (value // 8 + carry) % 8
+        carry_high = int(high >= 4)
+        by_hand.append(((high - 8 * carry_high) % q, (low - 8 * carry) % q))
+    digits = m.decompose(x, q, 3, 2)
+    check("two digits by hand", [(int(digits[0][i]), int(digits[1][i])) for i in range(4)] == by_hand)
+
+
+# COMMAND EXPANSION AND EXECUTION
+
+def test_expansion():
+    expander = m.Expander(m.shipped_microcode(), 16)
+    window = m.Window(0, 1 << 47)
+    for levels in (1, 2, 3, 4):
+        q = m.ntt_primes(31, 1024)[0]
+        params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 6, levels)
+        ops = expander.expand(m.ext_product(0, 2, 16, 0x10000, 4096, 0), params, window, window)
+        names = [op.name for op in ops]
+        expected = ["DECOMP", "DECOMP", "NTT_FWD", "KEY_LOAD", "MUL", "MUL"]
+        expected += ["KEY_LOAD", "MAC", "MAC"] * (2 * levels - 1) + ["NTT_INV", "FREE", "FREE"]
+        check(f"external product l={levels} sequence", names == expected)
+        check(f"external product l={levels} count", len(ops) == 9 + 3 * (2 * levels - 1))
+        keys = [op for op in ops if op.name == "KEY_LOAD"]
+        check(f"key rows l={levels}",
+              [op.addr for op in keys] == [0x10000 + 2 * r * 4096 for r in range(2 * levels)])
+        macs = [op for op in ops if op.name == "MAC"]
+        check(f"MAC operands l={levels}",
+              all(op.src0 == 20 + 1 + i // 2 and op.dst == op.src2 == 16 + i % 2 and
+                  op.src1 == 18 + i % 2 for i, op in enumerate(macs)))
+        check(f"gadget word l={levels}",
+              all(op.imm == levels << 8 | 6 for op in ops if op.name == "DECOMP"))
+    params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 6, 5)
+    try:
+        expander.expand(m.ext_product(0, 2, 16, 0x10000, 4096, 0), params, window, window)
+        check("five levels fault", False)
+    except m.Fault as fault:
+        check("five levels fault PARAM before the transform",
+              fault.code == m.FAULT["PARAM"] and [op.name for op in fault.dispatched] ==
+              ["DECOMP", "DECOMP"])
+    params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 6, 2)
+    write = m.Window(0x8000, 0x8000 + 8192)
+    store = m.store(3, 0x8000, 10, cnt=1, stride=4096)
+    check("store inside the window", len(expander.expand(store, params, window, write)) == 1)
+    for bad in (m.store(3, 0x8000 + 64, 10, cnt=1, stride=4096), m.store(3, 0x7FC0, 10),
+                m.store(3, 0x8000, 10, cnt=1, stride=4096 + 32)):
+        try:
+            expander.expand(bad, params, window, write)
+            check("store outside the window", False)
+        except m.Fault as fault:
+            check("store outside the window faults ADDR", fault.code == m.FAULT["ADDR"])
+    for bad, code in ((m.uop("ADD", dst=0, src0=250, cnt=7, logn=10), "HANDLE"),
+                      (m.uop("ADD", logn=11), "PARAM"), (m.uop("ADD", logn=10, pidx=1), "PARAM"),
+                      (m.uop("JOB_END"), "OPCODE"), (m.uop_descriptor(0x09), "OPCODE"),
+                      (m.procedure(0x10, 0), "OPCODE"), (m.procedure(0x17, 7 + 64), "OPCODE")):
+        try:
+            expander.expand(bad, params, window, window)
+            check(f"fault {code}", False)
+        except m.Fault as fault:
+            check(f"fault {code}", fault.code == m.FAULT[code])
+
+
+def test_external_product():
+    n, base_log, levels = 1024, 8, 3
+    q = m.ntt_primes(31, n)[0]
+    psi = m.primitive_root_2n(q, n)
+    key_image = m.HostImage(0x100000, 1 << 20)
+    data_image = m.HostImage(0, 1 << 20)
+    lanes = 16
+    tables = 0x100000
+    beats = m.table_beats(n, lanes)
+    key_image.write_words(tables, m.compact_twiddle_table(q, n, psi, lanes))
+    key_image.write_words(tables + 4096, m.compact_twiddle_table(q, n, psi, lanes, inverse=True))
+    prime = m.Prime(q, psi, tables, tables + 4096)
+    params = m.ParamSet(10, [prime], base_log, levels)
+    secret = rng.integers(0, 2, size=n, dtype=np.uint64)
+    message = rng.integers(0, 4, size=n, dtype=np.uint64) * np.uint64(q // 4)
+    a, b = m.rlwe_encrypt(message, secret, q, rng)
+    mu = np.zeros(n, dtype=np.uint64)
+    mu[5] = 1
+    key = m.rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng)
+    for row, limb in enumerate(key):
+        key_image.write_words(0x110000 + 4 * n * row, limb)
+    data_image.write_words(0x1000, np.concatenate([a, b]))
+    expander = m.Expander(m.shipped_microcode(), lanes)
+    executor = m.Executor(lanes, data_image, key_image)
+    window = m.Window(0, 1 << 47)
+    program = [m.load(0, 0x1000, 10, cnt=1, stride=4 * n),
+               m.ext_product(0, 0, 8, 0x110000, 4 * n, 0),
+               m.store(0, 0x4000, 10, cnt=1, stride=4 * n)]
+    peak = 0
+    for descriptor in program:
+        for op in expander.expand(descriptor, params, window, window):
+            peak = max(peak, executor.footprint(op))
+            executor.run(op)
+    result = data_image.read_words(0x4000, 2 * n).reshape(2, n)
+    error = m.centered(m.mod_sub(m.rlwe_phase(result[0], result[1], secret, q),
+                                 m.negacyclic_mul_schoolbook(mu, message, q), q), q)
+    check("external product decrypts to mu times the message", np.abs(error).max() < q // 16)
+    check("external product peak is 2 + 6l limbs", peak == (2 + 6 * levels) * n // (4 * lanes))
+    check("table length used", beats == 13)
+
+
 # MEMORY IMAGES
 
 def test_image():
@@ -202,7 +352,7 @@ def main():
     start = time.time()
     tests = [test_primes, test_arith, test_round_trip, test_direct, test_products,
              test_schoolbook_by_definition, test_automorphisms, test_monomial, test_extraction,
-             test_image]
+             test_twiddle_tables, test_decompose, test_expansion, test_external_product, test_image]
     for test in tests:
         begin = time.time()
         try:

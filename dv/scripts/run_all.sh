@@ -30,6 +30,14 @@ xargs -r -P "$jobs" -L 1 sh -c '
   echo "$s $(basename $0) $1" >> "$results"
 ' < "$list"
 
+# The reference model checks itself (NTT round trip, NTT product against the schoolbook product).
+if python3 dv/model/selftest.py > "$buildroot/model_selftest.log" 2>&1; then
+  echo "pass model_selftest python" >> "$results"
+else
+  echo "fail model_selftest python" >> "$results"
+fi
+echo "dv/model python" >> "$list"
+
 passed=0
 failed=0
 known=0

@@ -1,0 +1,810 @@
+module lmf_top_harness #(
+    parameter int LANES      = 16,
+    parameter int PAGES      = 256,
+    parameter int MAX_CYCLES = 3000000
+) ();
+
+  localparam logic [63:0] DATA_BASE = 64'h0001_4000_0000;
+  localparam longint DATA_BYTES = 64'd4194304;
+  localparam logic [63:0] KEY_BASE = DATA_BASE + 64'(DATA_BYTES);
+  localparam longint KEY_BYTES = 64'd1048576;
+  localparam logic [15:0] CTX_BLOCK = 16'h1000;
+  localparam logic [7:0] RING_TAIL = 8'h0C;
+  localparam int AW_LOG = 64;
+  localparam int FIGURES = 16;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  longint cycle = 0;
+  int errors = 0;
+  int watchdog = MAX_CYCLES;
+  string casedir = ".";
+  string test_name = "top";
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // HOST REGISTER PORT
+  logic        s_axil_awvalid;
+  logic        s_axil_awready;
+  logic [15:0] s_axil_awaddr;
+  logic [ 2:0] s_axil_awprot;
+  logic        s_axil_wvalid;
+  logic        s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [ 3:0] s_axil_wstrb;
+  logic        s_axil_bvalid;
+  logic        s_axil_bready;
+  logic [ 1:0] s_axil_bresp;
+  logic        s_axil_arvalid;
+  logic        s_axil_arready;
+  logic [15:0] s_axil_araddr;
+  logic [ 2:0] s_axil_arprot;
+  logic        s_axil_rvalid;
+  logic        s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [ 1:0] s_axil_rresp;
+
+  // The first-cycle access drives the read channel itself, because the host model starts a cycle late.
+  logic        host_arvalid;
+  logic [15:0] host_araddr;
+  logic        host_rready;
+  logic        direct = 0;
+  logic        direct_arvalid = 0;
+  logic [15:0] direct_araddr = '0;
+  logic        direct_rready = 0;
+
+  assign s_axil_arvalid = direct ? direct_arvalid : host_arvalid;
+  assign s_axil_araddr  = direct ? direct_araddr : host_araddr;
+  assign s_axil_rready  = direct ? direct_rready : host_rready;
+
+  // DATA MASTER
+  logic         m_axi_data_awvalid;
+  logic         m_axi_data_awready;
+  logic [  5:0] m_axi_data_awid;
+  logic [ 47:0] m_axi_data_awaddr;
+  logic [  7:0] m_axi_data_awlen;
+  logic [  2:0] m_axi_data_awsize;
+  logic [  1:0] m_axi_data_awburst;
+  logic [  3:0] m_axi_data_awcache;
+  logic [  2:0] m_axi_data_awprot;
+  logic         m_axi_data_wvalid;
+  logic         m_axi_data_wready;
+  logic [511:0] m_axi_data_wdata;
+  logic [ 63:0] m_axi_data_wstrb;
+  logic         m_axi_data_wlast;
+  logic         m_axi_data_bvalid;
+  logic         m_axi_data_bready;
+  logic [  5:0] m_axi_data_bid;
+  logic [  1:0] m_axi_data_bresp;
+  logic         m_axi_data_arvalid;
+  logic         m_axi_data_arready;
+  logic [  5:0] m_axi_data_arid;
+  logic [ 47:0] m_axi_data_araddr;
+  logic [  7:0] m_axi_data_arlen;
+  logic [  2:0] m_axi_data_arsize;
+  logic [  1:0] m_axi_data_arburst;
+  logic [  3:0] m_axi_data_arcache;
+  logic [  2:0] m_axi_data_arprot;
+  logic         m_axi_data_rvalid;
+  logic         m_axi_data_rready;
+  logic [  5:0] m_axi_data_rid;
+  logic [511:0] m_axi_data_rdata;
+  logic [  1:0] m_axi_data_rresp;
+  logic         m_axi_data_rlast;
+
+  // KEY MASTER
+  logic         m_axi_key_arvalid;
+  logic         m_axi_key_arready;
+  logic [  5:0] m_axi_key_arid;
+  logic [ 47:0] m_axi_key_araddr;
+  logic [  7:0] m_axi_key_arlen;
+  logic [  2:0] m_axi_key_arsize;
+  logic [  1:0] m_axi_key_arburst;
+  logic [  3:0] m_axi_key_arcache;
+  logic [  2:0] m_axi_key_arprot;
+  logic         m_axi_key_rvalid;
+  logic         m_axi_key_rready;
+  logic [  5:0] m_axi_key_rid;
+  logic [511:0] m_axi_key_rdata;
+  logic [  1:0] m_axi_key_rresp;
+  logic         m_axi_key_rlast;
+
+  logic         irq;
+
+  // DESIGN
+  lmf_top #(
+      .LANES(LANES),
+      .PAGES(PAGES)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awprot     (s_axil_awprot),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arprot     (s_axil_arprot),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .m_axi_data_awvalid(m_axi_data_awvalid),
+      .m_axi_data_awready(m_axi_data_awready),
+      .m_axi_data_awid   (m_axi_data_awid),
+      .m_axi_data_awaddr (m_axi_data_awaddr),
+      .m_axi_data_awlen  (m_axi_data_awlen),
+      .m_axi_data_awsize (m_axi_data_awsize),
+      .m_axi_data_awburst(m_axi_data_awburst),
+      .m_axi_data_awcache(m_axi_data_awcache),
+      .m_axi_data_awprot (m_axi_data_awprot),
+      .m_axi_data_wvalid (m_axi_data_wvalid),
+      .m_axi_data_wready (m_axi_data_wready),
+      .m_axi_data_wdata  (m_axi_data_wdata),
+      .m_axi_data_wstrb  (m_axi_data_wstrb),
+      .m_axi_data_wlast  (m_axi_data_wlast),
+      .m_axi_data_bvalid (m_axi_data_bvalid),
+      .m_axi_data_bready (m_axi_data_bready),
+      .m_axi_data_bid    (m_axi_data_bid),
+      .m_axi_data_bresp  (m_axi_data_bresp),
+      .m_axi_data_arvalid(m_axi_data_arvalid),
+      .m_axi_data_arready(m_axi_data_arready),
+      .m_axi_data_arid   (m_axi_data_arid),
+      .m_axi_data_araddr (m_axi_data_araddr),
+      .m_axi_data_arlen  (m_axi_data_arlen),
+      .m_axi_data_arsize (m_axi_data_arsize),
+      .m_axi_data_arburst(m_axi_data_arburst),
+      .m_axi_data_arcache(m_axi_data_arcache),
+      .m_axi_data_arprot (m_axi_data_arprot),
+      .m_axi_data_rvalid (m_axi_data_rvalid),
+      .m_axi_data_rready (m_axi_data_rready),
+      .m_axi_data_rid    (m_axi_data_rid),
+      .m_axi_data_rdata  (m_axi_data_rdata),
+      .m_axi_data_rresp  (m_axi_data_rresp),
+      .m_axi_data_rlast  (m_axi_data_rlast),
+      .m_axi_key_arvalid (m_axi_key_arvalid),
+      .m_axi_key_arready (m_axi_key_arready),
+      .m_axi_key_arid    (m_axi_key_arid),
+      .m_axi_key_araddr  (m_axi_key_araddr),
+      .m_axi_key_arlen   (m_axi_key_arlen),
+      .m_axi_key_arsize  (m_axi_key_arsize),
+      .m_axi_key_arburst (m_axi_key_arburst),
+      .m_axi_key_arcache (m_axi_key_arcache),
+      .m_axi_key_arprot  (m_axi_key_arprot),
+      .m_axi_key_rvalid  (m_axi_key_rvalid),
+      .m_axi_key_rready  (m_axi_key_rready),
+      .m_axi_key_rid     (m_axi_key_rid),
+      .m_axi_key_rdata   (m_axi_key_rdata),
+      .m_axi_key_rresp   (m_axi_key_rresp),
+      .m_axi_key_rlast   (m_axi_key_rlast),
+      .irq               (irq)
+  );
+
+  // BUS MODELS
+  // Every model shares rst_n with the block, since an outstanding transfer does not survive a reset.
+  lmf_axil_host_bfm host (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axil_awvalid(s_axil_awvalid),
+      .m_axil_awready(s_axil_awready),
+      .m_axil_awaddr (s_axil_awaddr),
+      .m_axil_awprot (s_axil_awprot),
+      .m_axil_wvalid (s_axil_wvalid),
+      .m_axil_wready (s_axil_wready),
+      .m_axil_wdata  (s_axil_wdata),
+      .m_axil_wstrb  (s_axil_wstrb),
+      .m_axil_bvalid (s_axil_bvalid),
+      .m_axil_bready (s_axil_bready),
+      .m_axil_bresp  (s_axil_bresp),
+      .m_axil_arvalid(host_arvalid),
+      .m_axil_arready(s_axil_arready && !direct),
+      .m_axil_araddr (host_araddr),
+      .m_axil_arprot (s_axil_arprot),
+      .m_axil_rvalid (s_axil_rvalid && !direct),
+      .m_axil_rready (host_rready),
+      .m_axil_rdata  (s_axil_rdata),
+      .m_axil_rresp  (s_axil_rresp)
+  );
+
+  lmf_axi_mem_model #(
+      .BASE_ADDR   (DATA_BASE),
+      .MEM_BYTES   (DATA_BYTES),
+      .MAX_READS   (64),
+      .MAX_WRITES  (64),
+      .NAME        ("data"),
+      .SEED        (11),
+      .EXPECT_CACHE(3),
+      .EXPECT_PROT (0),
+      .FULL_BEATS  (1)
+  ) data_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awvalid(m_axi_data_awvalid),
+      .s_axi_awready(m_axi_data_awready),
+      .s_axi_awid   (m_axi_data_awid),
+      .s_axi_awaddr (m_axi_data_awaddr),
+      .s_axi_awlen  (m_axi_data_awlen),
+      .s_axi_awsize (m_axi_data_awsize),
+      .s_axi_awburst(m_axi_data_awburst),
+      .s_axi_awcache(m_axi_data_awcache),
+      .s_axi_awprot (m_axi_data_awprot),
+      .s_axi_wvalid (m_axi_data_wvalid),
+      .s_axi_wready (m_axi_data_wready),
+      .s_axi_wdata  (m_axi_data_wdata),
+      .s_axi_wstrb  (m_axi_data_wstrb),
+      .s_axi_wlast  (m_axi_data_wlast),
+      .s_axi_bvalid (m_axi_data_bvalid),
+      .s_axi_bready (m_axi_data_bready),
+      .s_axi_bid    (m_axi_data_bid),
+      .s_axi_bresp  (m_axi_data_bresp),
+      .s_axi_arvalid(m_axi_data_arvalid),
+      .s_axi_arready(m_axi_data_arready),
+      .s_axi_arid   (m_axi_data_arid),
+      .s_axi_araddr (m_axi_data_araddr),
+      .s_axi_arlen  (m_axi_data_arlen),
+      .s_axi_arsize (m_axi_data_arsize),
+      .s_axi_arburst(m_axi_data_arburst),
+      .s_axi_arcache(m_axi_data_arcache),
+      .s_axi_arprot (m_axi_data_arprot),
+      .s_axi_rvalid (m_axi_data_rvalid),
+      .s_axi_rready (m_axi_data_rready),
+      .s_axi_rid    (m_axi_data_rid),
+      .s_axi_rdata  (m_axi_data_rdata),
+      .s_axi_rresp  (m_axi_data_rresp),
+      .s_axi_rlast  (m_axi_data_rlast)
+  );
+
+  lmf_axi_key_model #(
+      .BASE_ADDR   (KEY_BASE),
+      .MEM_BYTES   (KEY_BYTES),
+      .MAX_READS   (64),
+      .NAME        ("key"),
+      .SEED        (23),
+      .EXPECT_CACHE(3),
+      .EXPECT_PROT (0),
+      .FULL_BEATS  (1)
+  ) key_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_arvalid(m_axi_key_arvalid),
+      .s_axi_arready(m_axi_key_arready),
+      .s_axi_arid   (m_axi_key_arid),
+      .s_axi_araddr (m_axi_key_araddr),
+      .s_axi_arlen  (m_axi_key_arlen),
+      .s_axi_arsize (m_axi_key_arsize),
+      .s_axi_arburst(m_axi_key_arburst),
+      .s_axi_arcache(m_axi_key_arcache),
+      .s_axi_arprot (m_axi_key_arprot),
+      .s_axi_rvalid (m_axi_key_rvalid),
+      .s_axi_rready (m_axi_key_rready),
+      .s_axi_rid    (m_axi_key_rid),
+      .s_axi_rdata  (m_axi_key_rdata),
+      .s_axi_rresp  (m_axi_key_rresp),
+      .s_axi_rlast  (m_axi_key_rlast)
+  );
+
+  // BUS MONITORS
+  longint data_aw_count = 0;
+  longint data_ar_count = 0;
+  longint data_b_count = 0;
+  longint key_ar_count = 0;
+  logic [47:0] aw_log_addr[AW_LOG];
+  longint aw_log_cycle[AW_LOG];
+  int aw_log_next = 0;
+  longint doorbell_cycle = -1;
+  longint release_cycle = 0;
+  longint record_cycle = -1;
+  longint figure[FIGURES];
+
+  logic [63:0] guard_lo = '0;
+  logic [63:0] guard_hi = '0;
+  int guard_hits = 0;
+  logic [63:0] record_guard_lo = '0;
+  logic [63:0] record_guard_hi = '0;
+
+  logic host_aw_seen = 0;
+  logic host_w_seen = 0;
+  logic [15:0] host_aw_addr;
+
+  function automatic void report(input string message);
+    errors++;
+    $display("FAIL %s: %s at cycle %0d", test_name, message, cycle);
+  endfunction
+
+  function automatic bit overlaps(input logic [63:0] first, input logic [7:0] len,
+                                  input logic [63:0] lo, input logic [63:0] hi);
+    return first < hi && first + ((64'(len) + 1) << 6) > lo;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axi_data_arvalid && m_axi_data_arready && overlaps(
+              64'(m_axi_data_araddr), m_axi_data_arlen, guard_lo, guard_hi
+          ))
+        guard_hits++;
+      if (m_axi_data_awvalid && m_axi_data_awready) begin
+        if (overlaps(64'(m_axi_data_awaddr), m_axi_data_awlen, guard_lo, guard_hi)) guard_hits++;
+
+        // A guarded record restarts the guard count, so later bursts of the dead job are caught.
+        if (64'(m_axi_data_awaddr) >= record_guard_lo && 64'(m_axi_data_awaddr) < record_guard_hi) begin
+          if (data_aw_count != data_b_count)
+            report($sformatf(
+                   "record at 0x%0h written with %0d write bursts still open",
+                   m_axi_data_awaddr,
+                   data_aw_count - data_b_count
+                   ));
+          guard_hits = 0;
+        end
+        aw_log_addr[aw_log_next]  = m_axi_data_awaddr;
+        aw_log_cycle[aw_log_next] = cycle;
+        aw_log_next               = (aw_log_next + 1) % AW_LOG;
+        data_aw_count++;
+      end
+      if (m_axi_data_arvalid && m_axi_data_arready) data_ar_count++;
+      if (m_axi_data_bvalid && m_axi_data_bready) data_b_count++;
+      if (m_axi_key_arvalid && m_axi_key_arready) key_ar_count++;
+
+      // A register write takes effect once both its address and its data have been taken.
+      if (s_axil_awvalid && s_axil_awready) begin
+        host_aw_seen = 1;
+        host_aw_addr = s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) host_w_seen = 1;
+      if (host_aw_seen && host_w_seen) begin
+        if (host_aw_addr >= CTX_BLOCK && host_aw_addr < 16'h2000 && host_aw_addr[7:0] == RING_TAIL)
+          doorbell_cycle = cycle;
+        host_aw_seen = 0;
+        host_w_seen  = 0;
+      end
+    end else begin
+      data_aw_count = 0;
+      data_b_count  = 0;
+      host_aw_seen  = 0;
+      host_w_seen   = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle >= longint'(watchdog)) begin
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $finish;
+    end
+  end
+
+  // REGISTER ACCESS
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] value);
+    host.write(addr, value);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] value);
+    host.read(addr, value);
+  endtask
+
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask);
+    logic [31:0] seen;
+    host.read(addr, seen);
+    if ((seen & mask) !== (value & mask))
+      report(
+          $sformatf(
+          "register 0x%04h reads 0x%08h, expected 0x%08h under mask 0x%08h", addr, seen, value, mask
+          ));
+  endtask
+
+  task automatic reg_poll(input logic [15:0] addr, input logic [31:0] mask,
+                          input logic [31:0] value, input int tries);
+    logic [31:0] seen;
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      host.read(addr, seen);
+      if ((seen & mask) === (value & mask)) return;
+    end
+    report($sformatf(
+           "register 0x%04h still 0x%08h after %0d reads, waiting for 0x%08h under 0x%08h",
+           addr,
+           seen,
+           tries,
+           value,
+           mask
+           ));
+  endtask
+
+  // RINGS AND RECORDS
+  task automatic doorbell(input int ctx, input int tail);
+    reg_write(16'(CTX_BLOCK + 16'h100 * ctx + RING_TAIL), 32'(tail));
+  endtask
+
+  function automatic longint last_aw_at(input logic [63:0] addr);
+    longint found;
+    int index;
+    found = -1;
+    for (int k = 1; k <= AW_LOG; k++) begin
+      index = (aw_log_next - k + AW_LOG) % AW_LOG;
+      if (aw_log_addr[index] == addr[47:0] && aw_log_cycle[index] >= doorbell_cycle) begin
+        found = aw_log_cycle[index];
+        break;
+      end
+    end
+    return found;
+  endfunction
+
+  // Waits for the phase bit of a completion slot, then checks the record under its mask.
+  task automatic wait_record(input logic [63:0] addr, input bit phase, input int timeout,
+                             input logic [511:0] expected, input logic [511:0] mask);
+    logic [511:0] seen;
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      data_mem.read_beat(addr, seen);
+      waited++;
+    end while (seen[31] !== phase && waited < timeout);
+    if (seen[31] !== phase) begin
+      report($sformatf("no completion record at 0x%0h after %0d cycles", addr, timeout));
+      return;
+    end
+    record_cycle = last_aw_at(addr);
+    for (int w = 0; w < 16; w++) begin
+      if ((seen[32*w+:32] & mask[32*w+:32]) !== (expected[32*w+:32] & mask[32*w+:32]))
+        report($sformatf(
+               "record at 0x%0h word %0d is 0x%08h, expected 0x%08h under 0x%08h",
+               addr,
+               w,
+               seen[32*w+:32],
+               expected[32*w+:32],
+               mask[32*w+:32]
+               ));
+    end
+    $display("record at 0x%0h: status %0d code 0x%02h, %0d cycles in record, seen at cycle %0d",
+             addr, seen[7:0], seen[15:8], seen[159:128], cycle);
+  endtask
+
+  // HOST MEMORY CHECK
+  task automatic compare_image(input string filename);
+    int fd;
+    int mismatches;
+    int beats;
+    longint index;
+    string token;
+    logic [511:0] expected;
+    logic [511:0] seen;
+    fd = $fopen(filename, "r");
+    if (fd == 0) begin
+      report($sformatf("cannot open %s", filename));
+      return;
+    end
+    mismatches = 0;
+    beats = 0;
+    index = 0;
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
+      if (token.substr(0, 0) == "@") begin
+        void'($sscanf(token.substr(1, token.len() - 1), "%h", index));
+      end else begin
+        void'($sscanf(token, "%h", expected));
+        data_mem.read_beat(DATA_BASE + 64'(index) * 64, seen);
+        if (seen !== expected) begin
+          mismatches++;
+          if (mismatches <= 8)
+            for (int w = 0; w < 16; w++)
+            if (seen[32*w+:32] !== expected[32*w+:32])
+              $display(
+                  "  beat at 0x%0h word %0d: 0x%08h, expected 0x%08h",
+                  DATA_BASE + 64'(index) * 64,
+                  w,
+                  seen[32*w+:32],
+                  expected[32*w+:32]
+              );
+        end
+        beats++;
+        index++;
+      end
+    end
+    $fclose(fd);
+    if (mismatches != 0)
+      report($sformatf("%s: %0d of %0d beats differ", filename, mismatches, beats));
+    else $display("compare %s: %0d beats match", filename, beats);
+  endtask
+
+  task automatic load_store(input string filename);
+    int fd;
+    int count;
+    logic [31:0] addr;
+    logic [31:0] value;
+    fd = $fopen(filename, "r");
+    if (fd == 0) begin
+      report($sformatf("cannot open %s", filename));
+      return;
+    end
+    count = 0;
+    while ($fscanf(
+        fd, "%h %h", addr, value
+    ) == 2) begin
+      reg_write(addr[15:0], value);
+      count++;
+    end
+    $fclose(fd);
+    $display("sequence store: %0d words written", count);
+  endtask
+
+  // RESET
+  // The register port may take an access in the first cycle after reset, so its address and data
+  // readies are left out of that cycle's check.
+  function automatic void check_reset_outputs(input string when, input bit first_cycle);
+    logic [12:0] outputs;
+    outputs = {
+      s_axil_awready && !first_cycle,
+      s_axil_wready && !first_cycle,
+      s_axil_bvalid,
+      s_axil_arready && !first_cycle,
+      s_axil_rvalid,
+      m_axi_data_awvalid,
+      m_axi_data_wvalid,
+      m_axi_data_bready,
+      m_axi_data_arvalid,
+      m_axi_data_rready,
+      m_axi_key_arvalid,
+      m_axi_key_rready,
+      irq
+    };
+    if (outputs !== '0)
+      report($sformatf(
+             {
+               "outputs not low %s (awready wready bvalid arready rvalid, data awvalid wvalid ",
+               "bready arvalid rready, key arvalid rready, irq): %b"
+             },
+             when,
+             outputs
+             ));
+  endfunction
+
+  // Holds rst_n low for the given cycles. With read set, a register read is presented in the first
+  // cycle after reset and must be taken at the rising edge that ends it.
+  task automatic reset_block(input int cycles, input bit read, input logic [15:0] addr,
+                             input logic [31:0] value, input logic [31:0] mask);
+    int edges;
+    @(negedge clk);
+    rst_n = 0;
+    repeat (cycles) @(posedge clk);
+    check_reset_outputs("in reset", 0);
+    @(negedge clk);
+    rst_n = 1;
+    release_cycle = cycle;
+    if (!read) begin
+      @(posedge clk);
+      check_reset_outputs("in the first cycle after reset", 1);
+      return;
+    end
+    direct = 1;
+    direct_arvalid = 1;
+    direct_araddr = addr;
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!s_axil_arready && edges < 16);
+    if (edges > 1)
+      report($sformatf("first read after reset taken at edge %0d, not the first", edges));
+    @(negedge clk);
+    direct_arvalid = 0;
+    direct_rready = 1;
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!s_axil_rvalid && edges < 64);
+    if (!s_axil_rvalid) report("no read data after the first read");
+    else if ((s_axil_rdata & mask) !== (value & mask))
+      report($sformatf(
+             "first read 0x%04h returned 0x%08h, expected 0x%08h", addr, s_axil_rdata, value));
+    @(negedge clk);
+    direct_rready = 0;
+    direct = 0;
+  endtask
+
+  // WAITS
+  task automatic wait_idle(input bit key, input int cycles, input int timeout);
+    int quiet;
+    int waited;
+    longint requests;
+    quiet = 0;
+    waited = 0;
+    requests = key ? key_ar_count : data_ar_count + data_aw_count;
+    while (quiet < cycles && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+      if ((key ? key_mem.idle() : data_mem.idle()) &&
+          requests == (key ? key_ar_count : data_ar_count + data_aw_count))
+        quiet++;
+      else quiet = 0;
+      requests = key ? key_ar_count : data_ar_count + data_aw_count;
+    end
+    if (quiet < cycles)
+      report($sformatf("%s memory not idle within %0d cycles", key ? "key" : "data", timeout));
+  endtask
+
+  task automatic expect_quiet(input int cycles);
+    longint requests;
+    requests = data_ar_count + data_aw_count + key_ar_count;
+    if (!data_mem.idle() || !key_mem.idle()) report("a burst is outstanding at the idle status");
+    repeat (cycles) @(posedge clk);
+    if (data_ar_count + data_aw_count + key_ar_count != requests)
+      report($sformatf(
+             "%0d bursts started while the block reported idle",
+             data_ar_count + data_aw_count + key_ar_count - requests
+             ));
+  endtask
+
+  task automatic wait_writes(input int bursts, input int timeout);
+    longint start;
+    int waited;
+    start  = data_aw_count;
+    waited = 0;
+    while (data_aw_count - start < bursts && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (data_aw_count - start < bursts)
+      report(
+          $sformatf(
+          "only %0d of %0d write bursts within %0d cycles", data_aw_count - start, bursts, timeout
+          ));
+  endtask
+
+  // SCRIPT
+  // One command per line, written by the test's prep.py. Addresses, data and masks are hexadecimal,
+  // counts and cycles decimal.
+  task automatic run_script(input string filename);
+    int fd;
+    int fields;
+    string text;
+    string command;
+    string word;
+    string name;
+    longint a;
+    longint b;
+    longint c;
+    longint d;
+    longint e;
+    logic [511:0] value;
+    logic [511:0] mask;
+
+    fd = $fopen(filename, "r");
+    if (fd == 0) begin
+      report($sformatf("cannot open %s", filename));
+      finish();
+    end
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      command = "";
+      fields  = $sscanf(text, "%s", command);
+      if (fields < 1 || command == "" || command.substr(0, 0) == "#") continue;
+      if (command == "load") begin
+        void'($sscanf(text, "%s %s %s", command, word, name));
+        if (word == "key") key_mem.load_hex({casedir, "/", name});
+        else data_mem.load_hex({casedir, "/", name});
+      end else if (command == "seqstore") begin
+        void'($sscanf(text, "%s %s", command, name));
+        load_store({casedir, "/", name});
+      end else if (command == "write") begin
+        void'($sscanf(text, "%s %h %h", command, a, b));
+        reg_write(16'(a), 32'(b));
+      end else if (command == "read") begin
+        void'($sscanf(text, "%s %h %h %h", command, a, b, c));
+        reg_expect(16'(a), 32'(b), 32'(c));
+      end else if (command == "poll") begin
+        void'($sscanf(text, "%s %h %h %h %d", command, a, b, c, d));
+        reg_poll(16'(a), 32'(b), 32'(c), int'(d));
+      end else if (command == "wait") begin
+        void'($sscanf(text, "%s %d", command, a));
+        repeat (a) @(posedge clk);
+      end else if (command == "latency") begin
+        void'($sscanf(text, "%s %s %d %d", command, word, a, b));
+        if (word == "key") key_mem.set_latency(int'(a), int'(b));
+        else data_mem.set_latency(int'(a), int'(b));
+      end else if (command == "pressure") begin
+        void'($sscanf(text, "%s %s %d %d %d %d %d", command, word, a, b, c, d, e));
+        if (word == "key") key_mem.set_backpressure(int'(c), int'(d));
+        else data_mem.set_backpressure(int'(a), int'(b), int'(c), int'(d), int'(e));
+      end else if (command == "doorbell") begin
+        void'($sscanf(text, "%s %d %d", command, a, b));
+        doorbell(int'(a), int'(b));
+      end else if (command == "record") begin
+        void'($sscanf(text, "%s %h %d %d %h %h", command, a, b, c, value, mask));
+        wait_record(64'(a), b[0], int'(c), value, mask);
+      end else if (command == "measure") begin
+        void'($sscanf(text, "%s %d", command, a));
+        figure[a] = record_cycle - doorbell_cycle;
+        $display("measure %0d: doorbell at cycle %0d, record at cycle %0d, %0d cycles", a,
+                 doorbell_cycle, record_cycle, figure[a]);
+        if (record_cycle < 0 || doorbell_cycle < 0) report("measurement without both events");
+      end else if (command == "figure") begin
+        void'($sscanf(text, "%s %s %d %d %d", command, name, a, b, c));
+        d = figure[a] - ((b < 0) ? 0 : figure[b]);
+        $display("figure %s = %0d cycles (limit %0d)", name, d, c);
+        if (c > 0 && d > c) report($sformatf("%s takes %0d cycles, limit %0d", name, d, c));
+      end else if (command == "compare") begin
+        void'($sscanf(text, "%s %s", command, name));
+        compare_image({casedir, "/", name});
+      end else if (command == "guard") begin
+        void'($sscanf(text, "%s %h %h", command, a, b));
+        guard_lo   = 64'(a);
+        guard_hi   = 64'(b);
+        guard_hits = 0;
+      end else if (command == "guard_check") begin
+        void'($sscanf(text, "%s %d", command, a));
+        if (guard_hits > a)
+          report($sformatf("%0d bursts reached 0x%0h to 0x%0h", guard_hits, guard_lo, guard_hi));
+      end else if (command == "record_guard") begin
+        void'($sscanf(text, "%s %h %h", command, a, b));
+        record_guard_lo = 64'(a);
+        record_guard_hi = 64'(b);
+      end else if (command == "reset") begin
+        fields = $sscanf(text, "%s %d %h %h %h", command, a, b, c, d);
+        reset_block(int'(a), fields == 5, 16'(b), 32'(c), 32'(d));
+      end else if (command == "initdone") begin
+        void'($sscanf(text, "%s %d", command, a));
+        reg_poll(16'h0004, 32'h1, 32'h1, int'(a));
+        $display("INIT_DONE read %0d cycles after reset", cycle - release_cycle);
+        if (cycle - release_cycle > a)
+          report($sformatf(
+                 "INIT_DONE seen %0d cycles after reset, limit %0d", cycle - release_cycle, a));
+      end else if (command == "idle") begin
+        void'($sscanf(text, "%s %s %d %d", command, word, a, b));
+        wait_idle(word == "key", int'(a), int'(b));
+      end else if (command == "quiet") begin
+        void'($sscanf(text, "%s %d", command, a));
+        expect_quiet(int'(a));
+      end else if (command == "wait_writes") begin
+        void'($sscanf(text, "%s %d %d", command, a, b));
+        wait_writes(int'(a), int'(b));
+      end else if (command == "irq") begin
+        void'($sscanf(text, "%s %d", command, a));
+        @(posedge clk);
+        if (irq !== a[0]) report($sformatf("irq is %b, expected %0d", irq, a));
+      end else if (command == "note") $write("note %s", text.substr(5, text.len() - 1));
+      else if (command == "end") break;
+      else report($sformatf("unknown script command '%s'", command));
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void finish();
+    int total;
+    total = errors + host.errors + data_mem.protocol_errors + key_mem.memory.protocol_errors;
+    $display("%0d cycles, data master %0d reads and %0d writes, key master %0d reads", cycle,
+             data_ar_count, data_aw_count, key_ar_count);
+    if (total == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, total);
+    $finish;
+  endfunction
+
+  // Every test runs its case directory's script.
+  initial begin
+    void'($value$plusargs("casedir=%s", casedir));
+    void'($value$plusargs("max_cycles=%d", watchdog));
+    for (int k = 0; k < FIGURES; k++) figure[k] = 0;
+    for (int k = 0; k < AW_LOG; k++) begin
+      aw_log_addr[k]  = '0;
+      aw_log_cycle[k] = -1;
+    end
+  end
+
+  task automatic run(input string name);
+    test_name = name;
+    reset_block(16, 0, '0, '0, '0);
+    run_script({casedir, "/script"});
+    finish();
+  endtask
+
+endmodule
