@@ -6,13 +6,21 @@ buildroot=${1:-build/test}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$buildroot"
 list=$buildroot/list.txt
+serial=$buildroot/serial.txt
 : > "$list"
+: > "$serial"
+# A test directory holding a file named serial is built and run alone after the others, because
+# its Verilator build of the full-size block needs most of the machine's memory.
 for dir in dv/unit/*/ dv/top/*/; do
   [ -f "$dir/test.f" ] || continue
   sims="verilator icarus"
   [ -f "$dir/sims" ] && sims=$(sed 's/#.*//' "$dir/sims")
   for sim in $sims; do
-    echo "${dir%/} $sim" >> "$list"
+    if [ -f "$dir/serial" ]; then
+      echo "${dir%/} $sim" >> "$serial"
+    else
+      echo "${dir%/} $sim" >> "$list"
+    fi
   done
 done
 
@@ -25,13 +33,17 @@ fi
 results=$buildroot/results.txt
 : > "$results"
 export buildroot results
-xargs -r -P "$jobs" -L 1 sh -c '
+run_one='
   if dv/scripts/run_test.sh "$0" "$1" "$buildroot"; then s=pass; else s=fail; fi
   echo "$s $(basename $0) $1" >> "$results"
-' < "$list"
+'
+xargs -r -P "$jobs" -L 1 sh -c "$run_one" < "$list"
+BUILD_JOBS=$jobs xargs -r -P 1 -L 1 sh -c "$run_one" < "$serial"
+cat "$serial" >> "$list"
 
 # The reference model checks itself (NTT round trip, NTT product against the schoolbook product).
-if python3 dv/model/selftest.py > "$buildroot/model_selftest.log" 2>&1; then
+mkdir -p "$buildroot/python/model_selftest"
+if python3 dv/model/selftest.py > "$buildroot/python/model_selftest/run.log" 2>&1; then
   echo "pass model_selftest python" >> "$results"
 else
   echo "fail model_selftest python" >> "$results"

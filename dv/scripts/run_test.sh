@@ -26,7 +26,7 @@ sva=""
 
 case $sim in
   verilator)
-    if ! verilator --binary --timing --assert -O2 -j 4 -Wno-fatal -Wno-lint -Wno-style \
+    if ! verilator --binary --timing --assert -O2 -j "${BUILD_JOBS:-4}" -Wno-fatal -Wno-lint -Wno-style \
         -Wno-MULTIDRIVEN -DLMF_SVA --top-module "$top" -Mdir "$out/obj" \
         -f "$testdir/test.f" $sva >> "$log" 2>&1; then
       echo "FAIL: $name build" >> "$log"
