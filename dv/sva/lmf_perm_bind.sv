@@ -58,21 +58,21 @@ bind lmf_perm_stage lmf_perm_stage_chk u_lmf_perm_stage_chk (
     .count_0     (count_reg[0]),
     .count_1     (count_reg[1]),
     .count_2     (count_reg[2]),
-    .sel_go      (sel_go),
+    .select      (select),
     .credit_ok   (credit_ok)
 );
 
 bind lmf_perm_wbuf lmf_perm_wbuf_chk #(
     .DEPTH(DEPTH)
 ) u_lmf_perm_wbuf_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .free_reg         (free_reg),
-    .credit_take      (credit_take),
-    .push             (push),
-    .used_reg         (used_reg),
-    .head_valid       (head_valid),
-    .head_ready       (head_ready),
-    .spm_req_valid    (spm_req_valid),
-    .op_stop          (op_stop)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .free_reg     (free_reg),
+    .credit_take  (credit_take),
+    .push         (push),
+    .used_reg     (used_reg),
+    .head_valid   (head_valid),
+    .head_ready   (head_ready),
+    .spm_req_valid(spm_req_valid),
+    .op_stop      (op_stop)
 );

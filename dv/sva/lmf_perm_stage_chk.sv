@@ -12,7 +12,7 @@ module lmf_perm_stage_chk (
     input wire [2:0] count_0,
     input wire [2:0] count_1,
     input wire [2:0] count_2,
-    input wire       sel_go,
+    input wire       select,
     input wire       credit_ok
 );
 
@@ -31,6 +31,6 @@ module lmf_perm_stage_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_arrive && op_coef && arrive_group == 2'd3));
 
   a_select_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_go |-> credit_ok && op_coef);
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> credit_ok && op_coef);
 
 endmodule

@@ -2,44 +2,44 @@
 module lmf_perm_top_chk #(
     parameter LANES = 256
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   iss_valid,
-    input wire                   iss_ready,
-    input wire [            4:0] iss_tag,
-    input wire                   cpl_valid,
-    input wire [            4:0] cpl_tag,
-    input wire [            2:0] cpl_status,
-    input wire                   xlt_req_valid,
-    input wire                   xlt_req_ready,
-    input wire [           22:0] xlt_req_fields,
-    input wire                   xlt_rsp_valid,
-    input wire                   spm_rd_req_valid,
-    input wire                   spm_rd_req_ready,
-    input wire                   spm_rd_req_write,
-    input wire [           12:0] spm_rd_req_addr,
-    input wire                   spm_rd_rsp_valid,
-    input wire                   spm_wr_req_valid,
-    input wire                   spm_wr_req_ready,
-    input wire                   spm_wr_req_write,
-    input wire [           12:0] spm_wr_req_addr,
-    input wire [      LANES-1:0] spm_wr_req_wen,
+    input wire                clk,
+    input wire                rst_n,
+    input wire                iss_valid,
+    input wire                iss_ready,
+    input wire [         4:0] iss_tag,
+    input wire                cpl_valid,
+    input wire [         4:0] cpl_tag,
+    input wire [         2:0] cpl_status,
+    input wire                xlt_req_valid,
+    input wire                xlt_req_ready,
+    input wire [        22:0] xlt_req_fields,
+    input wire                xlt_rsp_valid,
+    input wire                spm_rd_req_valid,
+    input wire                spm_rd_req_ready,
+    input wire                spm_rd_req_write,
+    input wire [        12:0] spm_rd_req_addr,
+    input wire                spm_rd_rsp_valid,
+    input wire                spm_wr_req_valid,
+    input wire                spm_wr_req_ready,
+    input wire                spm_wr_req_write,
+    input wire [        12:0] spm_wr_req_addr,
+    input wire [   LANES-1:0] spm_wr_req_wen,
     input wire [LANES*40-1:0] spm_wr_req_wdata,
     input wire [LANES*11-1:0] perm_wr_lane_page,
-    input wire                   spm_wr_err,
-    input wire                   kill_valid,
-    input wire                   kill_ack
+    input wire                spm_wr_err,
+    input wire                kill_valid,
+    input wire                kill_ack
 );
 
   localparam RD_LAT = 3;
   localparam WR_LAT = 2;
 
-  reg             running;
-  reg             in_unit;
-  reg  [     4:0] held_tag;
-  reg  [RD_LAT:1] rd_line;
-  reg  [WR_LAT:1] wr_line;
-  integer         xlt_open;
+  reg                running;
+  reg                in_unit;
+  reg     [     4:0] held_tag;
+  reg     [RD_LAT:1] rd_line;
+  reg     [WR_LAT:1] wr_line;
+  integer            xlt_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -65,16 +65,25 @@ module lmf_perm_top_chk #(
   // HANDSHAKES
   a_xlt_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      xlt_req_valid && !xlt_req_ready |=> xlt_req_valid && $stable(xlt_req_fields));
+      xlt_req_valid && !xlt_req_ready |=> xlt_req_valid && $stable(
+      xlt_req_fields
+  ));
 
   a_rd_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spm_rd_req_valid && !spm_rd_req_ready |=> spm_rd_req_valid && $stable(spm_rd_req_addr));
+      spm_rd_req_valid && !spm_rd_req_ready |=> spm_rd_req_valid && $stable(
+      spm_rd_req_addr
+  ));
 
   a_wr_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spm_wr_req_valid && !spm_wr_req_ready |=> spm_wr_req_valid && $stable(spm_wr_req_addr)
-      && $stable(perm_wr_lane_page) && $stable(spm_wr_req_wdata));
+      spm_wr_req_valid && !spm_wr_req_ready |=> spm_wr_req_valid && $stable(
+      spm_wr_req_addr
+  ) && $stable(
+      perm_wr_lane_page
+  ) && $stable(
+      spm_wr_req_wdata
+  ));
 
   a_port_kinds :
   assert property (@(posedge clk) disable iff (!rst_n)

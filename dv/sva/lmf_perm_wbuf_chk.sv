@@ -28,8 +28,9 @@ module lmf_perm_wbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) push |-> used_reg < DEPTH || head_ready);
 
   a_write_only_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      spm_req_valid && op_stop |-> $past(spm_req_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) spm_req_valid && op_stop |-> $past(
+      spm_req_valid
+  ));
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) head_valid && head_ready && !spm_req_valid);

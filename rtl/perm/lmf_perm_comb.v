@@ -5,8 +5,8 @@
 module lmf_perm_comb #(
     parameter LANES = 256
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                     clk,
+    input wire                     rst_n,
 `ifdef LMF_FAULT_INJECT
     input wire                     fault_en,
     input wire [$clog2(LANES)-1:0] fault_lane,
@@ -20,18 +20,18 @@ module lmf_perm_comb #(
     input wire [`LMF_WORD_W-1:0] op_q,
 
     // rotated rows
-    input wire                                        in_valid,
-    input wire [                 LANES*`LMF_LANE_W-1:0] in_lanes,
-    input wire [        LANES*`LMF_PERM_TAG_W(LANES)-1:0] in_side,
-    input wire [          `LMF_PERM_META_W(LANES)-1:0] in_meta,
+    input wire                                    in_valid,
+    input wire [           LANES*`LMF_LANE_W-1:0] in_lanes,
+    input wire [LANES*`LMF_PERM_TAG_W(LANES)-1:0] in_side,
+    input wire [     `LMF_PERM_META_W(LANES)-1:0] in_meta,
 
     // results
-    output wire                                      out_valid,
-    output wire [               LANES*`LMF_LANE_W-1:0] out_lanes,
-    output wire [     LANES*`LMF_PERM_PIDX_W(LANES)-1:0] out_pidx,
-    output wire [        `LMF_PERM_META_W(LANES)-1:0] out_meta,
-    output wire                                      err,
-    output wire                                      busy
+    output wire                                     out_valid,
+    output wire [            LANES*`LMF_LANE_W-1:0] out_lanes,
+    output wire [LANES*`LMF_PERM_PIDX_W(LANES)-1:0] out_pidx,
+    output wire [      `LMF_PERM_META_W(LANES)-1:0] out_meta,
+    output wire                                     err,
+    output wire                                     busy
 );
 
   localparam LANE_LOG = $clog2(LANES);
@@ -45,24 +45,24 @@ module lmf_perm_comb #(
   localparam FIRST_META_W = 1 + PIDX_W + LANE_W;
   localparam SECOND_META_W = 1 + PIDX_W;
 
-/* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDPARAM */
   // Each stage reads only its own fields of the row control.
-`include "lmf_perm_meta.vh"
+  `include "lmf_perm_meta.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  reg  [ ROW_BITS-1:0] prev_reg;
-  reg                  prev_neg_reg;
-  reg  [ ROW_BITS-1:0] hold_reg;
-  reg  [          2:0] row_valid_reg;
-  reg  [   META_W-1:0] row_meta_reg    [0:2];
-  reg                  emit_reg;
-  reg                  err_reg;
+  reg  [ROW_BITS-1:0] prev_reg;
+  reg                 prev_neg_reg;
+  reg  [ROW_BITS-1:0] hold_reg;
+  reg  [         2:0] row_valid_reg;
+  reg  [  META_W-1:0] row_meta_reg  [0:2];
+  reg                 emit_reg;
+  reg                 err_reg;
 
-  wire                 emit;
-  wire [    LANES-1:0] below;
-  wire [    LANES-1:0] lane_err;
+  wire                emit;
+  wire [   LANES-1:0] below;
+  wire [   LANES-1:0] lane_err;
 
-  assign emit = in_valid && in_meta[M_EMIT];
+  assign emit  = in_valid && in_meta[M_EMIT];
   assign below = ~({LANES{1'b1}} << in_meta[M_SPLIT+:LANE_LOG]);
 
   // HELD ROWS
@@ -84,30 +84,30 @@ module lmf_perm_comb #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire                     lower = !op_coef && below[lane];
+      wire lower = !op_coef && below[lane];
       wire [       LANE_W-1:0] word = lower ? prev_reg[lane*LANE_W+:LANE_W]
                                             : in_lanes[lane*LANE_W+:LANE_W];
-      wire [        TAG_W-1:0] tag = in_side[lane*TAG_W+:TAG_W];
-      wire                     neg = op_coef ? tag[TAG_W-1] : (lower ? prev_neg_reg : in_meta[M_NEG]);
-      reg  [       WORD_W-1:0] a_reg;
-      reg  [        RES_W-1:0] a_res_reg;
-      reg  [       WORD_W-1:0] b_reg;
-      reg  [        RES_W-1:0] b_res_reg;
-      reg  [ FIRST_META_W-1:0] meta_reg;
-      wire                     first_valid;
-      wire [       WORD_W-1:0] first_result;
-      wire [        RES_W-1:0] first_res;
-      wire [ FIRST_META_W-1:0] first_meta;
-      wire                     first_err;
-      wire [       LANE_W-1:0] first_held = first_meta[LANE_W-1:0];
+      wire [TAG_W-1:0] tag = in_side[lane*TAG_W+:TAG_W];
+      wire neg = op_coef ? tag[TAG_W-1] : (lower ? prev_neg_reg : in_meta[M_NEG]);
+      reg [WORD_W-1:0] a_reg;
+      reg [RES_W-1:0] a_res_reg;
+      reg [WORD_W-1:0] b_reg;
+      reg [RES_W-1:0] b_res_reg;
+      reg [FIRST_META_W-1:0] meta_reg;
+      wire first_valid;
+      wire [WORD_W-1:0] first_result;
+      wire [RES_W-1:0] first_res;
+      wire [FIRST_META_W-1:0] first_meta;
+      wire first_err;
+      wire [LANE_W-1:0] first_held = first_meta[LANE_W-1:0];
       /* verilator lint_off UNUSEDSIGNAL */
       // Result rows are tracked by the row control, which also carries the rows without results.
-      wire                     second_valid;
+      wire second_valid;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [       WORD_W-1:0] second_result;
-      wire [        RES_W-1:0] second_res;
+      wire [WORD_W-1:0] second_result;
+      wire [RES_W-1:0] second_res;
       wire [SECOND_META_W-1:0] second_meta;
-      wire                     second_err;
+      wire second_err;
 
 `ifdef LMF_FAULT_INJECT
       localparam [LANE_LOG-1:0] LANE_INDEX = lane;
@@ -125,8 +125,9 @@ module lmf_perm_comb #(
         a_res_reg <= neg ? {RES_W{1'b0}} : word[WORD_W+:RES_W];
         b_reg <= neg ? word[WORD_W-1:0] : {WORD_W{1'b0}};
         b_res_reg <= neg ? word[WORD_W+:RES_W] : {RES_W{1'b0}};
-        meta_reg <= {word[POISON], tag[PIDX_W-1:0],
-                     op_sub ? hold_reg[lane*LANE_W+:LANE_W] : {LANE_W{1'b0}}};
+        meta_reg <= {
+          word[POISON], tag[PIDX_W-1:0], op_sub ? hold_reg[lane*LANE_W+:LANE_W] : {LANE_W{1'b0}}
+        };
       end
 
       lmf_modsub #(
@@ -159,29 +160,30 @@ module lmf_perm_comb #(
           .STAGES    (1),
           .META_WIDTH(SECOND_META_W)
       ) u_subtract (
-          .clk           (clk),
-          .rst_n         (rst_n),
+          .clk(clk),
+          .rst_n(rst_n),
 `ifdef LMF_FAULT_INJECT
-          .fault_en      (lane_fault && fault_unit),
-          .fault_select  (fault_select),
-          .fault_count   (second_fault_count),
+          .fault_en(lane_fault && fault_unit),
+          .fault_select(fault_select),
+          .fault_count(second_fault_count),
 `endif
-          .in_valid      (first_valid),
-          .in_a          (first_result),
-          .in_a_res      (first_res),
-          .in_b          (first_held[WORD_W-1:0]),
-          .in_b_res      (first_held[WORD_W+:RES_W]),
-          .in_q          (op_q),
-          .in_meta       ({first_meta[FIRST_META_W-1] | first_held[POISON],
-                           first_meta[LANE_W+:PIDX_W]}),
-          .out_valid     (second_valid),
-          .out_result    (second_result),
+          .in_valid(first_valid),
+          .in_a(first_result),
+          .in_a_res(first_res),
+          .in_b(first_held[WORD_W-1:0]),
+          .in_b_res(first_held[WORD_W+:RES_W]),
+          .in_q(op_q),
+          .in_meta({first_meta[FIRST_META_W-1] | first_held[POISON], first_meta[LANE_W+:PIDX_W]}),
+          .out_valid(second_valid),
+          .out_result(second_result),
           .out_result_res(second_res),
-          .out_meta      (second_meta),
-          .out_err       (second_err)
+          .out_meta(second_meta),
+          .out_err(second_err)
       );
 
-      assign out_lanes[lane*LANE_W+:LANE_W] = {second_meta[SECOND_META_W-1], second_res, second_result};
+      assign out_lanes[lane*LANE_W+:LANE_W] = {
+        second_meta[SECOND_META_W-1], second_res, second_result
+      };
       assign out_pidx[lane*PIDX_W+:PIDX_W] = second_meta[PIDX_W-1:0];
       assign lane_err[lane] = first_err || second_err;
     end

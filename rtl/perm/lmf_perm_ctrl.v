@@ -44,12 +44,12 @@ module lmf_perm_ctrl #(
     output wire [               LANES-3:0] net_ctrl,
 
     // coefficient-form constants and lane accumulator setup
-    output wire                       acc_clear,
-    output wire                       acc_step,
-    output wire [  $clog2(LANES)-1:0] acc_bit,
-    output wire [`LMF_PERM_IDX_W-1:0] acc_add_x,
-    output wire [$clog2(LANES)+1:0] acc_add_y,
-    output wire                       op_k_three,
+    output wire                         acc_clear,
+    output wire                         acc_step,
+    output wire [    $clog2(LANES)-1:0] acc_bit,
+    output wire [  `LMF_PERM_IDX_W-1:0] acc_add_x,
+    output wire [    $clog2(LANES)+1:0] acc_add_y,
+    output wire                         op_k_three,
     output wire [4*`LMF_PERM_IDX_W-1:0] op_row_steps,
 
     // status
@@ -71,6 +71,7 @@ module lmf_perm_ctrl #(
   localparam [LANE_LOG-1:0] LANE_ONE = {{(LANE_LOG - 1) {1'b0}}, 1'b1};
   localparam STEP_W = 4;
   localparam [STEP_W-1:0] SETUP_LAST = LANE_LOG_BITS[STEP_W-1:0] + 1'b1;
+  localparam [STEP_W-1:0] NEWTON_STEPS = 2;
 
   // STATES
   localparam [1:0] S_IDLE = 2'd0;
@@ -78,74 +79,76 @@ module lmf_perm_ctrl #(
   localparam [1:0] S_RUN = 2'd2;
   localparam [1:0] S_DONE = 2'd3;
 
-  reg  [                 1:0] state_reg;
-  reg  [                 1:0] state_next;
-  reg  [        STEP_W-1:0] step_reg;
-  reg                         iss_ready_reg;
-  reg                         cpl_valid_reg;
+  reg  [              1:0] state_reg;
+  reg  [              1:0] state_next;
+  reg  [       STEP_W-1:0] step_reg;
+  reg                      iss_ready_reg;
+  reg                      cpl_valid_reg;
   reg  [`LMF_STATUS_W-1:0] cpl_status_reg;
-  reg                         kill_ack_reg;
-  reg                         start_reg;
+  reg                      kill_ack_reg;
+  reg                      start_reg;
 
   // OPERATION FIELDS
-  reg  [    `LMF_CTX_W-1:0] ctx_reg;
-  reg  [    `LMF_TAG_W-1:0] tag_reg;
-  reg  [    `LMF_CNT_W-1:0] cnt_reg;
-  reg  [   `LMF_WORD_W-1:0] q_reg;
-  reg                         eval_reg;
-  reg                         coef_reg;
-  reg                         mono_reg;
-  reg                         sub_reg;
-  reg                         extract_reg;
-  reg  [                 3:0] rows_log_reg;
-  reg  [                 2:0] shift_reg;
-  reg  [                15:0] imm_low_reg;
-  reg  [                15:0] c0_reg;
-  reg  [        LANE_LOG-1:0] k_lane_reg;
-  reg  [        LANE_LOG-1:0] kappa_reg;
-  reg  [        LANE_LOG-1:0] a_lane_reg;
-  reg  [             ROW_W:0] a_row_reg;
-  reg  [         LANES-3:0] net_ctrl_reg;
-  reg                         k_three_reg;
-  reg  [         IDX_W-1:0] row_step_reg;
+  reg  [   `LMF_CTX_W-1:0] ctx_reg;
+  reg  [   `LMF_TAG_W-1:0] tag_reg;
+  reg  [   `LMF_CNT_W-1:0] cnt_reg;
+  reg  [  `LMF_WORD_W-1:0] q_reg;
+  reg                      eval_reg;
+  reg                      coef_reg;
+  reg                      mono_reg;
+  reg                      sub_reg;
+  reg                      extract_reg;
+  reg  [              3:0] rows_log_reg;
+  reg  [              2:0] shift_reg;
+  reg  [             15:0] imm_low_reg;
+  reg  [             15:0] c0_reg;
+  reg  [     LANE_LOG-1:0] k_lane_reg;
+  reg  [     LANE_LOG-1:0] kappa_reg;
+  reg  [     LANE_LOG-1:0] a_lane_reg;
+  reg  [          ROW_W:0] a_row_reg;
+  reg  [        LANES-3:0] net_ctrl_reg;
+  reg                      k_three_reg;
+  reg  [        IDX_W-1:0] row_step_reg;
 
   // ACCUMULATOR SETUP
-  reg  [         IDX_W-1:0] add_x_reg;
-  reg  [           Y_W-1:0] add_y_reg;
-  reg  [        LANE_LOG-1:0] bit_reg;
+  reg  [        IDX_W-1:0] add_x_reg;
+  reg  [          Y_W-1:0] add_y_reg;
+  reg  [     LANE_LOG-1:0] bit_reg;
 
   // STATUS
-  reg                         killed_reg;
-  reg                         uncorr_reg;
-  reg                         residue_reg;
-  reg                         xlt_failed_reg;
+  reg                      killed_reg;
+  reg                      uncorr_reg;
+  reg                      residue_reg;
+  reg                      xlt_failed_reg;
 
-  wire                        accept;
-  wire [      `LMF_OP_W-1:0] iss_op;
-  wire [   `LMF_LOGN_W-1:0] iss_logn;
-  wire [`LMF_WORD_W-1:0] iss_imm;
-  wire                        iss_auto;
-  wire                        iss_known;
-  wire                        iss_valid_params;
-  wire                        iss_killed;
-  wire [   `LMF_LOGN_W-1:0] iss_shift;
-  wire [                15:0] iss_word_mask;
-  wire [         IDX_W-1:0] iss_k;
-  wire [         IDX_W-1:0] iss_k_scaled;
-  wire [LANE_LOG-1:0] kappa_next;
-  wire                        running;
-  wire                        finish;
+  wire                     accept;
+  wire [    `LMF_OP_W-1:0] iss_op;
+  wire [  `LMF_LOGN_W-1:0] iss_logn;
+  wire [  `LMF_WORD_W-1:0] iss_imm;
+  wire                     iss_auto;
+  wire                     iss_known;
+  wire                     iss_valid_params;
+  wire                     iss_killed;
+  wire [  `LMF_LOGN_W-1:0] iss_shift;
+  wire [             15:0] iss_word_mask;
+  wire [        IDX_W-1:0] iss_k;
+  wire [        IDX_W-1:0] iss_k_scaled;
+  wire [  `LMF_LOGN_W-1:0] iss_rows_log;
+  wire [     LANE_LOG-1:0] kappa_next;
+  wire                     running;
+  wire                     finish;
   wire [`LMF_STATUS_W-1:0] status;
-  wire                        live_next;
-  wire [    `LMF_CTX_W-1:0] ctx_next;
+  wire                     live_next;
+  wire [   `LMF_CTX_W-1:0] ctx_next;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Handles, MU, QINV, CNST, ADDR and STRIDE are not used by this unit, and only the low 17 bits
-  // of the immediate matter at any degree. Bit 0 of k is only checked.
-  wire [`LMF_UOP_W-1:0] uop_unused = iss_uop;
-  wire [`LMF_WORD_W-1:0] imm_unused = iss_imm;
-  wire [IDX_W-1:0] k_unused = iss_k;
-  wire [`LMF_LOGN_W-1:0] shift_unused = iss_shift;
+  // Handles, MU, QINV, CNST, ADDR and STRIDE are not used by this unit. Only the low 17 bits of
+  // the immediate matter, and the upper bits of the shift and row count only for refused degrees.
+  wire [   `LMF_UOP_W-1:0] uop_unused = iss_uop;
+  wire [  `LMF_WORD_W-1:0] imm_unused = iss_imm;
+  wire [        IDX_W-1:0] k_unused = iss_k;
+  wire [  `LMF_LOGN_W-1:0] shift_unused = iss_shift;
+  wire [  `LMF_LOGN_W-1:0] rows_log_unused = iss_rows_log;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DECODE
@@ -163,6 +166,7 @@ module lmf_perm_ctrl #(
   // An index modulo 2N is kept shifted up to 17 bits, so a wrap at any degree is a plain
   // overflow and its sign is always bit 16.
   assign iss_shift = LOGN_MAX - iss_logn;
+  assign iss_rows_log = iss_logn - LANE_LOG_BITS;
   assign iss_word_mask = 16'hffff >> iss_shift[2:0];
   assign iss_k = iss_imm[IDX_W-1:0] & ({IDX_W{1'b1}} >> iss_shift[2:0]);
   assign iss_k_scaled = iss_imm[IDX_W-1:0] << iss_shift[2:0];
@@ -218,7 +222,7 @@ module lmf_perm_ctrl #(
       mono_reg <= (iss_op == `LMF_OP_MONO) || (iss_op == `LMF_OP_MONO_SUB);
       sub_reg <= (iss_op == `LMF_OP_MONO_SUB);
       extract_reg <= (iss_op == `LMF_OP_EXTRACT);
-      rows_log_reg <= iss_logn[3:0] - LANE_LOG_BITS[3:0];
+      rows_log_reg <= iss_rows_log[3:0];
       shift_reg <= iss_shift[2:0];
       imm_low_reg <= iss_imm[15:0] & iss_word_mask;
       c0_reg <= iss_k[16:1] << iss_shift[2:0];
@@ -235,7 +239,7 @@ module lmf_perm_ctrl #(
       if (iss_op == `LMF_OP_EXTRACT) kappa_reg <= LANE_LAST;
       else if (iss_auto) kappa_reg <= iss_imm[LANE_LOG-1:0];
       else kappa_reg <= LANE_ONE;
-    end else if (state_reg == S_SETUP && eval_reg && step_reg < 4'd2) begin
+    end else if (state_reg == S_SETUP && eval_reg && step_reg < NEWTON_STEPS) begin
       kappa_reg <= kappa_next;
     end
   end
@@ -290,7 +294,8 @@ module lmf_perm_ctrl #(
     end
   end
 
-  assign status = killed_reg ? `LMF_ST_ABORTED
+  assign status = killed_reg ?
+      `LMF_ST_ABORTED
       : uncorr_reg ? `LMF_ST_UNCORR : residue_reg ? `LMF_ST_RESIDUE : `LMF_ST_CLEAN;
 
   // COMPLETION
@@ -308,7 +313,7 @@ module lmf_perm_ctrl #(
 
   // KILL ACKNOWLEDGE
   // The acknowledge follows the completion of an operation of the killed context by one cycle.
-  assign ctx_next = accept ? `LMF_UOP_CTX(iss_uop) : ctx_reg;
+  assign ctx_next  = accept ? `LMF_UOP_CTX(iss_uop) : ctx_reg;
   assign live_next = (state_next != S_IDLE) || (state_reg == S_DONE);
 
   always @(posedge clk) begin

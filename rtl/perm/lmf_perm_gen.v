@@ -9,38 +9,38 @@ module lmf_perm_gen #(
     input wire rst_n,
 
     // operation
-    input wire                                 op_accept,
-    input wire                                 op_start,
-    input wire                                 op_stop,
-    input wire                                 op_eval,
-    input wire                                 op_coef,
-    input wire                                 op_mono,
-    input wire                                 op_sub,
-    input wire                                 op_extract,
-    input wire [               `LMF_CNT_W-1:0] op_cnt,
-    input wire [                          3:0] op_rows_log,
-    input wire [                         15:0] op_imm_low,
-    input wire [                         15:0] op_c0,
-    input wire [            $clog2(LANES)-1:0] op_kappa,
-    input wire [            $clog2(LANES)-1:0] op_a_lane,
+    input wire                            op_accept,
+    input wire                            op_start,
+    input wire                            op_stop,
+    input wire                            op_eval,
+    input wire                            op_coef,
+    input wire                            op_mono,
+    input wire                            op_sub,
+    input wire                            op_extract,
+    input wire [          `LMF_CNT_W-1:0] op_cnt,
+    input wire [                     3:0] op_rows_log,
+    input wire [                    15:0] op_imm_low,
+    input wire [                    15:0] op_c0,
+    input wire [       $clog2(LANES)-1:0] op_kappa,
+    input wire [       $clog2(LANES)-1:0] op_a_lane,
     input wire [`LMF_PERM_ROW_W(LANES):0] op_a_row,
 
     // page tables
-    input  wire [                                 1:0] buf_ready,
-    input  wire [                    2*`LMF_CNT_W-1:0] buf_limb,
-    output wire                                        src_buf,
+    input  wire [                        1:0] buf_ready,
+    input  wire [           2*`LMF_CNT_W-1:0] buf_limb,
+    output wire                               src_buf,
     output wire [`LMF_PERM_PIDX_W(LANES)-1:0] src_idx,
-    input  wire [                     `LMF_PAGE_W-1:0] src_page,
-    output wire [                        `LMF_CNT_W:0] gen_limb,
-    output wire [                                 1:0] users_zero,
-    input  wire                                        users_dec,
-    input  wire                                        users_dec_parity,
+    input  wire [            `LMF_PAGE_W-1:0] src_page,
+    output wire [               `LMF_CNT_W:0] gen_limb,
+    output wire [                        1:0] users_zero,
+    input  wire                               users_dec,
+    input  wire                               users_dec_parity,
 
     // write credits and staging groups
-    input  wire credit_ok,
+    input wire credit_ok,
     output wire credit_take,
-    input  wire alloc_ok,
-    input  wire [1:0] alloc_grp,
+    input wire alloc_ok,
+    input wire [1:0] alloc_group,
     output wire alloc,
 
     // scratchpad read port
@@ -51,7 +51,7 @@ module lmf_perm_gen #(
     input  wire                   spm_rsp_valid,
 
     // arriving rows
-    output wire                                                    rd_arrive,
+    output wire                               rd_arrive,
     output wire [`LMF_PERM_META_W(LANES)-1:0] rd_meta,
 
     output wire gen_done,
@@ -70,11 +70,11 @@ module lmf_perm_gen #(
   localparam USERS_W = 7;
   localparam [LANE_LOG-1:0] LANE_LAST = {LANE_LOG{1'b1}};
   localparam [LANE_LOG-1:0] LANE_ZERO = {LANE_LOG{1'b0}};
-  localparam [ROW_W:0] VROW_ONE = 1;
+  localparam [ROW_W:0] ROW_ONE = 1;
 
-/* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDPARAM */
   // Each stage reads only its own fields of the row control.
-`include "lmf_perm_meta.vh"
+  `include "lmf_perm_meta.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam FIFO_W = PAGE_W + BANK_W + META_W;
@@ -97,78 +97,78 @@ module lmf_perm_gen #(
   endfunction
 
   // SEQUENCE STATE
-  reg  [           2:0] state_reg;
-  reg  [       CNT_W:0] limb_reg;
-  reg  [       ROW_W:0] t_reg;
-  reg  [       ROW_W:0] t_last_reg;
-  reg  [       ROW_W:0] vrow_reg;
-  reg                   down_reg;
-  reg                   prime_reg;
-  reg                   s_phase_reg;
-  reg  [  LANE_LOG-1:0] rot_reg;
-  reg  [  LANE_LOG-1:0] split_reg;
+  reg     [             2:0] state_reg;
+  reg     [         CNT_W:0] limb_reg;
+  reg     [         ROW_W:0] step_reg;
+  reg     [         ROW_W:0] last_step_reg;
+  reg     [         ROW_W:0] virtual_row_reg;
+  reg                        descend_reg;
+  reg                        prime_reg;
+  reg                        subtrahend_reg;
+  reg     [    LANE_LOG-1:0] rot_reg;
+  reg     [    LANE_LOG-1:0] split_reg;
 
   // ADDRESS PIPELINE
-  reg                   g1_valid_reg;
-  reg  [    META_W-1:0] g1_meta_reg;
-  reg  [     ROW_W-1:0] g1_row_reg;
-  reg                   g2_valid_reg;
-  reg  [    META_W-1:0] g2_meta_reg;
-  reg  [     ROW_W-1:0] g2_row_reg;
-  reg  [          15:0] g2_product_reg;
-  reg                   g3_valid_reg;
-  reg  [    META_W-1:0] g3_meta_reg;
-  reg  [     ROW_W-1:0] g3_row_reg;
+  reg                        g1_valid_reg;
+  reg     [      META_W-1:0] g1_meta_reg;
+  reg     [       ROW_W-1:0] g1_row_reg;
+  reg                        g2_valid_reg;
+  reg     [      META_W-1:0] g2_meta_reg;
+  reg     [       ROW_W-1:0] g2_row_reg;
+  reg     [            15:0] g2_product_reg;
+  reg                        g3_valid_reg;
+  reg     [      META_W-1:0] g3_meta_reg;
+  reg     [       ROW_W-1:0] g3_row_reg;
 
   // READ PORT
-  reg                   req_valid_reg;
-  reg  [    PAGE_W-1:0] req_page_reg;
-  reg  [    BANK_W-1:0] req_bank_reg;
-  reg  [    META_W-1:0] req_meta_reg;
-  reg  [           1:0] group_reg;
-  reg  [    RD_LAT-1:0] pipe_valid_reg;
-  reg  [    META_W-1:0] pipe_meta_reg   [0:RD_LAT-1];
+  reg                        req_valid_reg;
+  reg     [      PAGE_W-1:0] req_page_reg;
+  reg     [      BANK_W-1:0] req_bank_reg;
+  reg     [      META_W-1:0] req_meta_reg;
+  reg     [             1:0] group_reg;
+  reg     [      RD_LAT-1:0] pipe_valid_reg;
+  reg     [      META_W-1:0] pipe_meta_reg     [0:RD_LAT-1];
 
   // TABLE USERS
-  reg  [   USERS_W-1:0] users_reg       [0:1];
+  reg     [     USERS_W-1:0] users_reg         [       0:1];
 
-  wire [     ROW_W-1:0] row_mask;
-  wire [       ROW_W:0] vrow_mask;
-  wire [          15:0] index_mask;
-  wire [          15:0] sample;
-  wire                  limb_ready;
-  wire                  room;
-  wire                  launch;
-  wire                  launch_s;
-  wire                  launch_end;
-  wire                  limb_end;
-  wire [     ROW_W-1:0] dst_row;
-  wire [     ROW_W-1:0] src_row;
-  wire                  neg;
-  wire                  emit;
-  reg  [    META_W-1:0] launch_meta;
-  wire [          15:0] eval_sum;
-  wire [  LANE_LOG-1:0] eval_u;
-  wire [  LANE_LOG-1:0] eval_rot;
-  wire [     ROW_W-1:0] eval_src;
-  wire [    META_W-1:0] g3_meta_next;
-  wire                  fifo_unused_ready;
-  wire                  head_valid;
-  wire [    FIFO_W-1:0] head;
-  wire [FIFO_COUNT_W-1:0] fifo_count;
-  wire [    META_W-1:0] head_meta;
-  wire                  need_credit;
-  wire                  need_alloc;
-  wire                  req_free;
-  wire                  issue;
-  wire                  drop;
-  wire [           1:0] in_flight;
-  integer               stage;
-  integer               parity;
+  wire    [       ROW_W-1:0] row_mask;
+  wire    [         ROW_W:0] virtual_mask;
+  wire    [            15:0] index_mask;
+  wire    [            15:0] sample;
+  wire                       limb_ready;
+  wire                       room;
+  wire                       launch;
+  wire                       launch_subtrahend;
+  wire                       launch_end;
+  wire                       limb_end;
+  wire    [       ROW_W-1:0] dst_row;
+  wire    [       ROW_W-1:0] src_row;
+  wire                       neg;
+  wire                       emit;
+  reg     [      META_W-1:0] launch_meta;
+  wire    [            15:0] eval_sum;
+  wire    [    LANE_LOG-1:0] eval_u;
+  wire    [    LANE_LOG-1:0] eval_rot;
+  wire    [       ROW_W-1:0] eval_src;
+  wire    [      META_W-1:0] g3_meta_next;
+  wire                       fifo_unused_ready;
+  wire                       head_valid;
+  wire    [      FIFO_W-1:0] head;
+  wire    [FIFO_COUNT_W-1:0] fifo_count;
+  wire    [      META_W-1:0] head_meta;
+  wire                       need_credit;
+  wire                       need_alloc;
+  wire                       req_free;
+  wire                       issue;
+  wire                       drop;
+  wire    [             1:0] in_flight;
+  integer                    stage;
+  integer                    parity;
 
   // MASKS
   assign row_mask = {ROW_W{1'b1}} >> (ROW_W[3:0] - op_rows_log);
-  assign vrow_mask = {row_mask, 1'b1};
+  assign virtual_mask = {row_mask, 1'b1};
   assign index_mask = {row_mask, {LANE_LOG{1'b1}}};
   assign sample = (op_imm_low + {{(16 - CNT_W - 1) {1'b0}}, limb_reg}) & index_mask;
 
@@ -180,26 +180,26 @@ module lmf_perm_gen #(
   assign in_flight = {1'b0, g1_valid_reg} + {1'b0, g2_valid_reg} + {1'b0, g3_valid_reg};
   assign room = ({1'b0, fifo_count} + {{(FIFO_COUNT_W - 1) {1'b0}}, in_flight}) < FIFO_DEPTH;
   assign launch = (state_reg == G_STEP) && !op_stop && room;
-  assign launch_s = s_phase_reg;
-  assign dst_row = prime_reg ? t_reg[ROW_W-1:0] - 1'b1 : t_reg[ROW_W-1:0];
-  assign src_row = (op_mono || op_extract) ? (launch_s ? dst_row : (vrow_reg[ROW_W-1:0] & row_mask))
-                                           : t_reg[ROW_W-1:0];
-  assign neg = (op_mono || op_extract) && !launch_s && vrow_reg[op_rows_log];
-  assign emit = !op_coef && !launch_s && ((t_reg != {(ROW_W + 1) {1'b0}}) || !prime_reg);
-  assign launch_end = launch && !launch_s;
-  assign limb_end = launch_end && (t_reg == t_last_reg);
+  assign launch_subtrahend = subtrahend_reg;
+  assign dst_row = prime_reg ? step_reg[ROW_W-1:0] - 1'b1 : step_reg[ROW_W-1:0];
+  assign src_row = (op_mono || op_extract) ? (launch_subtrahend ? dst_row : (virtual_row_reg[ROW_W-1:0] & row_mask))
+                                           : step_reg[ROW_W-1:0];
+  assign neg = (op_mono || op_extract) && !launch_subtrahend && virtual_row_reg[op_rows_log];
+  assign emit = !op_coef && !launch_subtrahend && ((step_reg != {(ROW_W + 1) {1'b0}}) || !prime_reg);
+  assign launch_end = launch && !launch_subtrahend;
+  assign limb_end = launch_end && (step_reg == last_step_reg);
 
   always @* begin
     launch_meta = {META_W{1'b0}};
-    launch_meta[M_SUBTRAHEND] = launch_s;
+    launch_meta[M_SUBTRAHEND] = launch_subtrahend;
     launch_meta[M_EMIT] = emit;
     launch_meta[M_NEG] = neg;
     launch_meta[M_PARITY] = limb_reg[0];
-    launch_meta[M_LAST] = ((t_reg[ROW_W-1:0] | {{(ROW_W - 2) {1'b0}}, 2'b11}) == row_mask);
-    launch_meta[M_SLOT+:2] = t_reg[1:0];
+    launch_meta[M_LAST] = ((step_reg[ROW_W-1:0] | {{(ROW_W - 2) {1'b0}}, 2'b11}) == row_mask);
+    launch_meta[M_SLOT+:2] = step_reg[1:0];
     launch_meta[M_BANK+:2] = dst_row[1:0];
     launch_meta[M_PIDX+:PIDX_W] = dst_row[ROW_W-1:2];
-    launch_meta[M_ROT+:LANE_LOG] = launch_s ? LANE_ZERO : rot_reg;
+    launch_meta[M_ROT+:LANE_LOG] = launch_subtrahend ? LANE_ZERO : rot_reg;
     launch_meta[M_SPLIT+:LANE_LOG] = split_reg;
   end
 
@@ -207,11 +207,11 @@ module lmf_perm_gen #(
   always @(posedge clk) begin
     if (!rst_n || op_accept) begin
       state_reg <= G_IDLE;
-      limb_reg <= {(CNT_W + 1) {1'b0}};
+      limb_reg  <= {(CNT_W + 1) {1'b0}};
     end else begin
       case (state_reg)
-        G_IDLE: if (op_start) state_reg <= op_stop ? G_DONE : G_LIMB;
-        G_LIMB: state_reg <= op_stop ? G_DONE : G_WAIT;
+        G_IDLE:  if (op_start) state_reg <= op_stop ? G_DONE : G_LIMB;
+        G_LIMB:  state_reg <= op_stop ? G_DONE : G_WAIT;
         G_WAIT: begin
           if (op_stop) state_reg <= G_DONE;
           else if (limb_ready) state_reg <= G_STEP;
@@ -224,7 +224,7 @@ module lmf_perm_gen #(
             state_reg <= (limb_reg == {1'b0, op_cnt}) ? G_DONE : G_LIMB;
           end
         end
-        G_DONE: ;
+        G_DONE:  ;
         default: state_reg <= G_IDLE;
       endcase
     end
@@ -233,48 +233,48 @@ module lmf_perm_gen #(
   // Per-limb setup: the first virtual row, the direction and the priming read.
   always @(posedge clk) begin
     if (state_reg == G_LIMB) begin
-      t_reg <= {(ROW_W + 1) {1'b0}};
+      step_reg <= {(ROW_W + 1) {1'b0}};
       if (op_extract) begin
         prime_reg <= (sample[LANE_LOG-1:0] != LANE_LAST);
         split_reg <= (sample[LANE_LOG-1:0] != LANE_LAST) ? sample[LANE_LOG-1:0] + 1'b1 : LANE_ZERO;
         rot_reg <= sample[LANE_LOG-1:0];
-        vrow_reg <= {1'b0, sample[15:LANE_LOG]};
-        down_reg <= 1'b1;
-        t_last_reg <= {1'b0, row_mask} + ((sample[LANE_LOG-1:0] != LANE_LAST) ? VROW_ONE : {(ROW_W + 1) {1'b0}});
-        s_phase_reg <= 1'b0;
+        virtual_row_reg <= {1'b0, sample[15:LANE_LOG]};
+        descend_reg <= 1'b1;
+        last_step_reg <= {1'b0, row_mask} + ((sample[LANE_LOG-1:0] != LANE_LAST) ? ROW_ONE : {(ROW_W + 1) {1'b0}});
+        subtrahend_reg <= 1'b0;
       end else if (op_mono) begin
         prime_reg <= (op_a_lane != LANE_ZERO);
         split_reg <= op_a_lane;
         rot_reg <= op_a_lane;
-        vrow_reg <= ({(ROW_W + 1) {1'b0}} - op_a_row - ((op_a_lane != LANE_ZERO) ? VROW_ONE
+        virtual_row_reg <= ({(ROW_W + 1) {1'b0}} - op_a_row - ((op_a_lane != LANE_ZERO) ? ROW_ONE
                                                                                    : {(ROW_W + 1) {1'b0}}))
-            & vrow_mask;
-        down_reg <= 1'b0;
-        t_last_reg <= {1'b0, row_mask} + ((op_a_lane != LANE_ZERO) ? VROW_ONE : {(ROW_W + 1) {1'b0}});
-        s_phase_reg <= op_sub && (op_a_lane == LANE_ZERO);
+            & virtual_mask;
+        descend_reg <= 1'b0;
+        last_step_reg <= {1'b0, row_mask} + ((op_a_lane != LANE_ZERO) ? ROW_ONE : {(ROW_W + 1) {1'b0}});
+        subtrahend_reg <= op_sub && (op_a_lane == LANE_ZERO);
       end else begin
         prime_reg <= 1'b0;
         split_reg <= LANE_ZERO;
         rot_reg <= LANE_ZERO;
-        vrow_reg <= {(ROW_W + 1) {1'b0}};
-        down_reg <= 1'b0;
-        t_last_reg <= {1'b0, row_mask};
-        s_phase_reg <= 1'b0;
+        virtual_row_reg <= {(ROW_W + 1) {1'b0}};
+        descend_reg <= 1'b0;
+        last_step_reg <= {1'b0, row_mask};
+        subtrahend_reg <= 1'b0;
       end
     end else if (launch) begin
-      if (launch_s) begin
-        s_phase_reg <= 1'b0;
+      if (launch_subtrahend) begin
+        subtrahend_reg <= 1'b0;
       end else begin
-        t_reg <= t_reg + 1'b1;
-        vrow_reg <= (down_reg ? vrow_reg - VROW_ONE : vrow_reg + VROW_ONE) & vrow_mask;
-        s_phase_reg <= op_sub;
+        step_reg <= step_reg + 1'b1;
+        virtual_row_reg <= (descend_reg ? virtual_row_reg - ROW_ONE : virtual_row_reg + ROW_ONE) & virtual_mask;
+        subtrahend_reg <= op_sub;
       end
     end
   end
 
   // ADDRESS PIPELINE
   // AUTO_EVAL reads, for result row j, source row brv(v) with v + u R = k brv(j) + (k - 1) / 2
-  // modulo N, and rotates by -u / k. The left-aligned form brv(j) << (16 - log N) is the
+  // modulo N, and rotates by -u k^-1. The left-aligned form brv(j) << (16 - log N) is the
   // reversal of j over the widest row index.
   assign eval_sum = g2_product_reg + op_c0;
   assign eval_u = eval_sum[15:ROW_W];
@@ -343,7 +343,7 @@ module lmf_perm_gen #(
     end else begin
       if (issue) req_valid_reg <= 1'b1;
       else if (spm_req_ready) req_valid_reg <= 1'b0;
-      if (issue && need_alloc) group_reg <= alloc_grp;
+      if (issue && need_alloc) group_reg <= alloc_group;
     end
   end
 
@@ -352,7 +352,7 @@ module lmf_perm_gen #(
       req_page_reg <= head[FIFO_W-1-:PAGE_W];
       req_bank_reg <= head[META_W+:BANK_W];
       req_meta_reg <= head_meta;
-      req_meta_reg[M_GROUP+:2] <= need_alloc ? alloc_grp : group_reg;
+      req_meta_reg[M_GROUP+:2] <= need_alloc ? alloc_group : group_reg;
     end
   end
 

@@ -37,7 +37,7 @@ module lmf_perm_net #(
   reg                    valid_reg;
   reg  [LANES*WIDTH-1:0] lanes_reg;
   reg  [ META_WIDTH-1:0] meta_reg;
-  wire [LANES*WIDTH-1:0] level    [0:LANE_LOG-1];
+  wire [LANES*WIDTH-1:0] level     [0:LANE_LOG-1];
 
   genvar lane;
   genvar step;

@@ -10,38 +10,38 @@ module lmf_perm_stage #(
     input wire rst_n,
 
     // operation
-    input wire                              op_start,
-    input wire                              op_stop,
-    input wire                              op_coef,
-    input wire                              op_k_three,
-    input wire [                       2:0] op_shift,
+    input wire                         op_start,
+    input wire                         op_stop,
+    input wire                         op_coef,
+    input wire                         op_k_three,
+    input wire [                  2:0] op_shift,
     input wire [4*`LMF_PERM_IDX_W-1:0] op_row_steps,
 
     // lane accumulator setup
-    input wire                         acc_clear,
-    input wire                         acc_step,
-    input wire [    $clog2(LANES)-1:0] acc_bit,
+    input wire                       acc_clear,
+    input wire                       acc_step,
+    input wire [  $clog2(LANES)-1:0] acc_bit,
     input wire [`LMF_PERM_IDX_W-1:0] acc_add_x,
     input wire [  $clog2(LANES)+1:0] acc_add_y,
 
     // arriving rows
-    input wire                              rd_arrive,
-    input wire [     LANES*`LMF_LANE_W-1:0] rd_data,
+    input wire                               rd_arrive,
+    input wire [      LANES*`LMF_LANE_W-1:0] rd_data,
     input wire [`LMF_PERM_META_W(LANES)-1:0] rd_meta,
 
     // staging groups
     output wire alloc_ok,
-    output wire [1:0] alloc_grp,
-    input  wire alloc,
+    output wire [1:0] alloc_group,
+    input wire alloc,
 
     // write credits
     input  wire credit_ok,
     output wire credit_take,
 
     // network input
-    output wire                                                      rx_valid,
-    output wire [LANES*(`LMF_LANE_W+`LMF_PERM_TAG_W(LANES))-1:0] rx_lanes,
-    output wire [                         `LMF_PERM_META_W(LANES)-1:0] rx_meta,
+    output wire                                                  front_valid,
+    output wire [LANES*(`LMF_LANE_W+`LMF_PERM_TAG_W(LANES))-1:0] front_lanes,
+    output wire [                   `LMF_PERM_META_W(LANES)-1:0] front_meta,
 
     output wire busy
 );
@@ -55,9 +55,9 @@ module lmf_perm_stage #(
   localparam ROW_BITS = LANES * LANE_W;
   localparam SLOT_W = LANE_W + TAG_W;
 
-/* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDPARAM */
   // Each stage reads only its own fields of the row control.
-`include "lmf_perm_meta.vh"
+  `include "lmf_perm_meta.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // STAGING GROUPS
@@ -65,57 +65,59 @@ module lmf_perm_stage #(
   // so a row is read every cycle.
   localparam GROUPS = 3;
   localparam [1:0] GROUP_LAST = GROUPS - 1;
+  localparam [2:0] GROUP_ROWS = 4;
 
-  wire [ROW_BITS-1:0] staged       [0:4*GROUPS-1];  // group, row within the group
-  reg  [  GROUPS-1:0] held_reg;
-  reg  [         2:0] count_reg    [0:GROUPS-1];
-  reg  [  GROUPS-1:0] parity_reg;
-  reg  [  GROUPS-1:0] last_reg;
-  reg  [         1:0] alloc_ptr_reg;
-  reg  [         1:0] sel_grp_reg;
-  reg  [         1:0] sel_bank_reg;
+  wire    [    ROW_BITS-1:0] staged           [0:4*GROUPS-1];  // group, row within the group
+  reg     [      GROUPS-1:0] held_reg;
+  reg     [             2:0] count_reg        [  0:GROUPS-1];
+  reg     [      GROUPS-1:0] parity_reg;
+  reg     [      GROUPS-1:0] last_reg;
+  reg     [             1:0] alloc_group_reg;
+  reg     [             1:0] select_group_reg;
+  reg     [             1:0] select_bank_reg;
 
-  // ROW REGISTER
-  reg                 rx_valid_reg;
-  reg  [      META_W-1:0] rx_meta_reg;
+  // FRONT REGISTER
+  reg                        front_valid_reg;
+  reg     [LANES*SLOT_W-1:0] front_lanes_reg;
+  reg     [      META_W-1:0] front_meta_reg;
 
-  wire                sel_go;
-  wire                sel_end;
-  wire [   IDX_W-1:0] advance;
-  wire [LANES*SLOT_W-1:0] selected;
-  reg  [      META_W-1:0] sel_meta;
-  integer             group;
+  wire                       select;
+  wire                       select_end;
+  wire    [       IDX_W-1:0] advance;
+  wire    [LANES*SLOT_W-1:0] selected;
+  reg     [      META_W-1:0] select_meta;
+  integer                    group;
 
   // GROUP ORDER
   // Groups are allocated by the read port when it issues the first row of a group, and
   // selected in the same order once all four rows have arrived.
-  assign sel_go = op_coef && !op_stop && held_reg[sel_grp_reg] && (count_reg[sel_grp_reg] == 3'd4)
+  assign select = op_coef && !op_stop && held_reg[select_group_reg] && (count_reg[select_group_reg] == GROUP_ROWS)
       && credit_ok;
-  assign sel_end = sel_go && (sel_bank_reg == 2'b11);
+  assign select_end = select && (select_bank_reg == 2'b11);
 
   always @(posedge clk) begin
     if (!rst_n || op_start) begin
       held_reg <= {GROUPS{1'b0}};
       for (group = 0; group < GROUPS; group = group + 1) count_reg[group] <= 3'd0;
-      alloc_ptr_reg <= 2'b00;
-      sel_grp_reg <= 2'b00;
-      sel_bank_reg <= 2'b00;
+      alloc_group_reg  <= 2'b00;
+      select_group_reg <= 2'b00;
+      select_bank_reg  <= 2'b00;
     end else begin
       if (alloc) begin
-        held_reg[alloc_ptr_reg] <= 1'b1;
-        alloc_ptr_reg <= (alloc_ptr_reg == GROUP_LAST) ? 2'b00 : alloc_ptr_reg + 2'b01;
+        held_reg[alloc_group_reg] <= 1'b1;
+        alloc_group_reg <= (alloc_group_reg == GROUP_LAST) ? 2'b00 : alloc_group_reg + 2'b01;
       end
       for (group = 0; group < GROUPS; group = group + 1) begin
-        if (sel_end && sel_grp_reg == group[1:0]) begin
+        if (select_end && select_group_reg == group[1:0]) begin
           count_reg[group] <= 3'd0;
         end else if (rd_arrive && op_coef && rd_meta[M_GROUP+:2] == group[1:0]) begin
           count_reg[group] <= count_reg[group] + 3'd1;
         end
       end
-      if (sel_go) sel_bank_reg <= sel_bank_reg + 2'b01;
-      if (sel_end) begin
-        held_reg[sel_grp_reg] <= 1'b0;
-        sel_grp_reg <= (sel_grp_reg == GROUP_LAST) ? 2'b00 : sel_grp_reg + 2'b01;
+      if (select) select_bank_reg <= select_bank_reg + 2'b01;
+      if (select_end) begin
+        held_reg[select_group_reg] <= 1'b0;
+        select_group_reg <= (select_group_reg == GROUP_LAST) ? 2'b00 : select_group_reg + 2'b01;
       end
     end
   end
@@ -138,7 +140,7 @@ module lmf_perm_stage #(
     if (rd_arrive && op_coef) begin
       if (rd_meta[M_SLOT+:2] == 2'b00) begin
         parity_reg[rd_meta[M_GROUP+:2]] <= rd_meta[M_PARITY];
-        last_reg[rd_meta[M_GROUP+:2]] <= rd_meta[M_LAST];
+        last_reg[rd_meta[M_GROUP+:2]]   <= rd_meta[M_LAST];
       end
     end
   end
@@ -148,19 +150,19 @@ module lmf_perm_stage #(
   // Source row 4g + s of lane c goes to virtual row (4g + s) k + floor(c k / L) modulo 2R, so
   // for bank b the lane takes the row with s k = b - floor(c k / L) modulo 4.
   assign advance = (op_row_steps[IDX_W+:IDX_W] << 2)
-      + {last_reg[sel_grp_reg], {(IDX_W - 1) {1'b0}}};
+      + {last_reg[select_group_reg], {(IDX_W - 1) {1'b0}}};
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam [LANE_LOG-1:0] LANE_INDEX = lane;
-      reg  [IDX_W-1:0] x_reg;
-      reg  [  Y_W-1:0] y_reg;
-      wire [      1:0] beta = y_reg[Y_W-1:LANE_LOG];
-      wire [      1:0] slot = op_k_three ? beta - sel_bank_reg : sel_bank_reg - beta;
-      wire [IDX_W-1:0] target = x_reg + op_row_steps[slot*IDX_W+:IDX_W];
+      reg  [ IDX_W-1:0] x_reg;
+      reg  [   Y_W-1:0] y_reg;
+      wire [       1:0] beta = y_reg[Y_W-1:LANE_LOG];
+      wire [       1:0] slot = op_k_three ? beta - select_bank_reg : select_bank_reg - beta;
+      wire [ IDX_W-1:0] target = x_reg + op_row_steps[slot*IDX_W+:IDX_W];
       wire [PIDX_W-1:0] page_left = target[IDX_W-2:LANE_LOG+2];
-      wire [LANE_W-1:0] source = staged[{sel_grp_reg, slot}][lane*LANE_W+:LANE_W];
+      wire [LANE_W-1:0] source = staged[{select_group_reg, slot}][lane*LANE_W+:LANE_W];
 
       always @(posedge clk) begin
         if (acc_clear) begin
@@ -169,34 +171,31 @@ module lmf_perm_stage #(
         end else if (acc_step && ((LANE_INDEX & acc_bit) != {LANE_LOG{1'b0}})) begin
           x_reg <= x_reg + acc_add_x;
           y_reg <= y_reg + acc_add_y;
-        end else if (sel_end) begin
+        end else if (select_end) begin
           x_reg <= x_reg + advance;
         end
       end
 
-      assign selected[lane*SLOT_W+:SLOT_W] = {
-        target[IDX_W-1], page_left >> op_shift, source
-      };
+      assign selected[lane*SLOT_W+:SLOT_W] = {target[IDX_W-1], page_left >> op_shift, source};
     end
   endgenerate
 
   always @* begin
-    sel_meta = {META_W{1'b0}};
-    sel_meta[M_EMIT] = 1'b1;
-    sel_meta[M_PARITY] = parity_reg[sel_grp_reg];
-    sel_meta[M_BANK+:2] = sel_bank_reg;
+    select_meta = {META_W{1'b0}};
+    select_meta[M_EMIT] = 1'b1;
+    select_meta[M_PARITY] = parity_reg[select_group_reg];
+    select_meta[M_BANK+:2] = select_bank_reg;
   end
 
-  // ROW REGISTER
-  reg [LANES*SLOT_W-1:0] rx_lanes_reg;
+  // FRONT REGISTER
   genvar word;
   generate
     for (word = 0; word < LANES; word = word + 1) begin : g_word
       always @(posedge clk) begin
-        if (sel_go) begin
-          rx_lanes_reg[word*SLOT_W+:SLOT_W] <= selected[word*SLOT_W+:SLOT_W];
+        if (select) begin
+          front_lanes_reg[word*SLOT_W+:SLOT_W] <= selected[word*SLOT_W+:SLOT_W];
         end else if (rd_arrive) begin
-          rx_lanes_reg[word*SLOT_W+:SLOT_W] <= {{TAG_W{1'b0}}, rd_data[word*LANE_W+:LANE_W]};
+          front_lanes_reg[word*SLOT_W+:SLOT_W] <= {{TAG_W{1'b0}}, rd_data[word*LANE_W+:LANE_W]};
         end
       end
     end
@@ -204,24 +203,24 @@ module lmf_perm_stage #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rx_valid_reg <= 1'b0;
+      front_valid_reg <= 1'b0;
     end else begin
-      rx_valid_reg <= sel_go || (rd_arrive && !op_coef);
+      front_valid_reg <= select || (rd_arrive && !op_coef);
     end
   end
 
   always @(posedge clk) begin
-    if (sel_go) rx_meta_reg <= sel_meta;
-    else if (rd_arrive) rx_meta_reg <= rd_meta;
+    if (select) front_meta_reg <= select_meta;
+    else if (rd_arrive) front_meta_reg <= rd_meta;
   end
 
   // OUTPUTS
-  assign alloc_ok = !held_reg[alloc_ptr_reg];
-  assign alloc_grp = alloc_ptr_reg;
-  assign credit_take = sel_go;
-  assign rx_valid = rx_valid_reg;
-  assign rx_lanes = rx_lanes_reg;
-  assign rx_meta = rx_meta_reg;
-  assign busy = ((held_reg != {GROUPS{1'b0}}) && !op_stop) || rx_valid_reg;
+  assign alloc_ok = !held_reg[alloc_group_reg];
+  assign alloc_group = alloc_group_reg;
+  assign credit_take = select;
+  assign front_valid = front_valid_reg;
+  assign front_lanes = front_lanes_reg;
+  assign front_meta = front_meta_reg;
+  assign busy = ((held_reg != {GROUPS{1'b0}}) && !op_stop) || front_valid_reg;
 
 endmodule

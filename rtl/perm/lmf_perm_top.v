@@ -5,8 +5,8 @@
 module lmf_perm_top #(
     parameter LANES = 256
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                     clk,
+    input wire                     rst_n,
 `ifdef LMF_FAULT_INJECT
     input wire                     fault_en,
     input wire [$clog2(LANES)-1:0] fault_lane,
@@ -75,137 +75,136 @@ module lmf_perm_top #(
   localparam SLOT_W = LANE_W + TAG_W;
   localparam CNT_W = `LMF_CNT_W;
 
-/* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDPARAM */
   // Each stage reads only its own fields of the row control.
-`include "lmf_perm_meta.vh"
+  `include "lmf_perm_meta.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // OPERATION
-  wire                      op_accept;
-  wire                      op_start;
-  wire                      op_stop;
-  wire [    `LMF_TAG_W-1:0] op_tag;
-  wire [         CNT_W-1:0] op_cnt;
-  wire [               3:0] op_rows_log;
-  wire [               2:0] op_shift;
-  wire                      op_eval;
-  wire                      op_coef;
-  wire                      op_mono;
-  wire                      op_sub;
-  wire                      op_extract;
-  wire [   `LMF_WORD_W-1:0] op_q;
-  wire [              15:0] op_imm_low;
-  wire [              15:0] op_c0;
-  wire [      LANE_LOG-1:0] op_kappa;
-  wire [      LANE_LOG-1:0] op_a_lane;
-  wire [           ROW_W:0] op_a_row;
-  wire [         LANES-3:0] net_ctrl;
-  wire                      acc_clear;
-  wire                      acc_step;
-  wire [      LANE_LOG-1:0] acc_bit;
-  wire [         IDX_W-1:0] acc_add_x;
-  wire [      LANE_LOG+1:0] acc_add_y;
-  wire                      op_k_three;
-  wire [       4*IDX_W-1:0] op_row_steps;
+  wire                    op_accept;
+  wire                    op_start;
+  wire                    op_stop;
+  wire [  `LMF_TAG_W-1:0] op_tag;
+  wire [       CNT_W-1:0] op_cnt;
+  wire [             3:0] op_rows_log;
+  wire [             2:0] op_shift;
+  wire                    op_eval;
+  wire                    op_coef;
+  wire                    op_mono;
+  wire                    op_sub;
+  wire                    op_extract;
+  wire [ `LMF_WORD_W-1:0] op_q;
+  wire [            15:0] op_imm_low;
+  wire [            15:0] op_c0;
+  wire [    LANE_LOG-1:0] op_kappa;
+  wire [    LANE_LOG-1:0] op_a_lane;
+  wire [         ROW_W:0] op_a_row;
+  wire [       LANES-3:0] net_ctrl;
+  wire                    acc_clear;
+  wire                    acc_step;
+  wire [    LANE_LOG-1:0] acc_bit;
+  wire [       IDX_W-1:0] acc_add_x;
+  wire [    LANE_LOG+1:0] acc_add_y;
+  wire                    op_k_three;
+  wire [     4*IDX_W-1:0] op_row_steps;
 
   // STATUS
-  wire                      xlt_err;
-  wire                      xlt_busy;
-  wire                      gen_done;
-  wire                      gen_busy;
-  wire                      stage_busy;
-  wire                      comb_err;
-  wire                      comb_busy;
-  wire                      wbuf_uncorr;
-  wire                      wbuf_residue;
-  wire                      wbuf_busy;
+  wire                    xlt_err;
+  wire                    xlt_busy;
+  wire                    gen_done;
+  wire                    gen_busy;
+  wire                    stage_busy;
+  wire                    comb_err;
+  wire                    comb_busy;
+  wire                    wbuf_uncorr;
+  wire                    wbuf_residue;
+  wire                    wbuf_busy;
 
   // TABLES AND CREDITS
-  wire [               1:0] buf_ready;
-  wire [       2*CNT_W-1:0] buf_limb;
-  wire                      src_buf;
-  wire [        PIDX_W-1:0] src_idx;
-  wire [   `LMF_PAGE_W-1:0] src_page;
-  wire [       TABLE_W-1:0] dst_table;
-  wire [           CNT_W:0] gen_limb;
-  wire [               1:0] users_zero;
-  wire                      users_dec;
-  wire                      users_dec_parity;
-  wire                      credit_ok;
-  wire                      gen_credit_take;
-  wire                      stage_credit_take;
-  wire                      alloc_ok;
-  wire [               1:0] alloc_grp;
-  wire                      alloc;
+  wire [             1:0] buf_ready;
+  wire [     2*CNT_W-1:0] buf_limb;
+  wire                    src_buf;
+  wire [      PIDX_W-1:0] src_idx;
+  wire [ `LMF_PAGE_W-1:0] src_page;
+  wire [     TABLE_W-1:0] dst_table;
+  wire [         CNT_W:0] gen_limb;
+  wire [             1:0] users_zero;
+  wire                    users_dec;
+  wire                    users_dec_parity;
+  wire                    credit_ok;
+  wire                    gen_credit_take;
+  wire                    stage_credit_take;
+  wire                    alloc_ok;
+  wire [             1:0] alloc_group;
+  wire                    alloc;
 
   // DATAPATH
-  wire                      rd_arrive;
-  wire [        META_W-1:0] rd_meta;
-  wire                      rx_valid;
-  wire [  LANES*SLOT_W-1:0] rx_lanes;
-  wire [        META_W-1:0] rx_meta;
-  wire                      net_valid;
-  wire [  LANES*SLOT_W-1:0] net_lanes;
-  wire [        META_W-1:0] net_meta;
-  wire [  LANES*LANE_W-1:0] net_words;
-  wire [   LANES*TAG_W-1:0] net_tags;
-  wire                      rot_valid;
-  wire [  LANES*LANE_W-1:0] rot_words;
-  wire [   LANES*TAG_W-1:0] rot_tags;
-  wire [        META_W-1:0] rot_meta;
-  wire                      comb_valid;
-  wire [  LANES*LANE_W-1:0] comb_words;
-  wire [  LANES*PIDX_W-1:0] comb_pidx;
-  wire [        META_W-1:0] comb_meta;
+  wire                    rd_arrive;
+  wire [      META_W-1:0] rd_meta;
+  wire                    front_valid;
+  wire [LANES*SLOT_W-1:0] front_lanes;
+  wire [      META_W-1:0] front_meta;
+  wire                    net_valid;
+  wire [LANES*SLOT_W-1:0] net_lanes;
+  wire [      META_W-1:0] net_meta;
+  wire [LANES*LANE_W-1:0] net_words;
+  wire [ LANES*TAG_W-1:0] net_tags;
+  wire                    rot_valid;
+  wire [LANES*LANE_W-1:0] rot_words;
+  wire [ LANES*TAG_W-1:0] rot_tags;
+  wire [      META_W-1:0] rot_meta;
+  wire                    comb_valid;
+  wire [LANES*LANE_W-1:0] comb_words;
+  wire [LANES*PIDX_W-1:0] comb_pidx;
+  wire [      META_W-1:0] comb_meta;
 
   // OPERATIONS
   lmf_perm_ctrl #(
       .LANES(LANES)
   ) u_ctrl (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .iss_valid   (iss_valid),
-      .iss_ready   (iss_ready),
-      .iss_uop     (iss_uop),
-      .iss_tag     (iss_tag),
-      .cpl_valid   (cpl_valid),
-      .cpl_tag     (cpl_tag),
-      .cpl_status  (cpl_status),
-      .kill_valid  (kill_valid),
-      .kill_ctx    (kill_ctx),
-      .kill_ack    (kill_ack),
-      .op_accept   (op_accept),
-      .op_start    (op_start),
-      .op_stop     (op_stop),
-      .op_tag      (op_tag),
-      .op_cnt      (op_cnt),
-      .op_rows_log (op_rows_log),
-      .op_shift    (op_shift),
-      .op_eval     (op_eval),
-      .op_coef     (op_coef),
-      .op_mono     (op_mono),
-      .op_sub      (op_sub),
-      .op_extract  (op_extract),
-      .op_q        (op_q),
-      .op_imm_low  (op_imm_low),
-      .op_c0       (op_c0),
-      .op_kappa    (op_kappa),
-      .op_a_lane   (op_a_lane),
-      .op_a_row    (op_a_row),
-      .net_ctrl    (net_ctrl),
-      .acc_clear   (acc_clear),
-      .acc_step    (acc_step),
-      .acc_bit     (acc_bit),
-      .acc_add_x   (acc_add_x),
-      .acc_add_y   (acc_add_y),
-      .op_k_three  (op_k_three),
+      .clk(clk),
+      .rst_n(rst_n),
+      .iss_valid(iss_valid),
+      .iss_ready(iss_ready),
+      .iss_uop(iss_uop),
+      .iss_tag(iss_tag),
+      .cpl_valid(cpl_valid),
+      .cpl_tag(cpl_tag),
+      .cpl_status(cpl_status),
+      .kill_valid(kill_valid),
+      .kill_ctx(kill_ctx),
+      .kill_ack(kill_ack),
+      .op_accept(op_accept),
+      .op_start(op_start),
+      .op_stop(op_stop),
+      .op_tag(op_tag),
+      .op_cnt(op_cnt),
+      .op_rows_log(op_rows_log),
+      .op_shift(op_shift),
+      .op_eval(op_eval),
+      .op_coef(op_coef),
+      .op_mono(op_mono),
+      .op_sub(op_sub),
+      .op_extract(op_extract),
+      .op_q(op_q),
+      .op_imm_low(op_imm_low),
+      .op_c0(op_c0),
+      .op_kappa(op_kappa),
+      .op_a_lane(op_a_lane),
+      .op_a_row(op_a_row),
+      .net_ctrl(net_ctrl),
+      .acc_clear(acc_clear),
+      .acc_step(acc_step),
+      .acc_bit(acc_bit),
+      .acc_add_x(acc_add_x),
+      .acc_add_y(acc_add_y),
+      .op_k_three(op_k_three),
       .op_row_steps(op_row_steps),
-      .err_residue (comb_err || wbuf_residue),
-      .err_uncorr  (wbuf_uncorr),
-      .xlt_err     (xlt_err),
-      .gen_done    (gen_done),
-      .busy        (xlt_busy || gen_busy || stage_busy || net_valid || rot_valid || comb_busy
-                    || wbuf_busy)
+      .err_residue(comb_err || wbuf_residue),
+      .err_uncorr(wbuf_uncorr),
+      .xlt_err(xlt_err),
+      .gen_done(gen_done),
+      .busy(xlt_busy || gen_busy || stage_busy || net_valid || rot_valid || comb_busy || wbuf_busy)
   );
 
   // TRANSLATION
@@ -274,7 +273,7 @@ module lmf_perm_top #(
       .credit_ok       (credit_ok),
       .credit_take     (gen_credit_take),
       .alloc_ok        (alloc_ok),
-      .alloc_grp       (alloc_grp),
+      .alloc_group     (alloc_group),
       .alloc           (alloc),
       .spm_req_valid   (spm_rd_req_valid),
       .spm_req_ready   (spm_rd_req_ready),
@@ -308,13 +307,13 @@ module lmf_perm_top #(
       .rd_data     (spm_rd_rsp_rdata),
       .rd_meta     (rd_meta),
       .alloc_ok    (alloc_ok),
-      .alloc_grp   (alloc_grp),
+      .alloc_group (alloc_group),
       .alloc       (alloc),
       .credit_ok   (credit_ok),
       .credit_take (stage_credit_take),
-      .rx_valid    (rx_valid),
-      .rx_lanes    (rx_lanes),
-      .rx_meta     (rx_meta),
+      .front_valid (front_valid),
+      .front_lanes (front_lanes),
+      .front_meta  (front_meta),
       .busy        (stage_busy)
   );
 
@@ -326,9 +325,9 @@ module lmf_perm_top #(
   ) u_net (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rx_valid),
-      .in_lanes (rx_lanes),
-      .in_meta  (rx_meta),
+      .in_valid (front_valid),
+      .in_lanes (front_lanes),
+      .in_meta  (front_meta),
       .bitrev   (op_eval),
       .ctrl     (net_ctrl),
       .out_valid(net_valid),

@@ -13,10 +13,10 @@ module lmf_perm_wbuf #(
     input wire op_coef,
 
     // result rows
-    input wire                                      in_valid,
-    input wire [               LANES*`LMF_LANE_W-1:0] in_lanes,
-    input wire [     LANES*`LMF_PERM_PIDX_W(LANES)-1:0] in_pidx,
-    input wire [         `LMF_PERM_META_W(LANES)-1:0] in_meta,
+    input wire                                                in_valid,
+    input wire [                       LANES*`LMF_LANE_W-1:0] in_lanes,
+    input wire [           LANES*`LMF_PERM_PIDX_W(LANES)-1:0] in_pidx,
+    input wire [                 `LMF_PERM_META_W(LANES)-1:0] in_meta,
     input wire [2*`LMF_PERM_PAGES_MAX(LANES)*`LMF_PAGE_W-1:0] dst_table,
 
     // credits and table users
@@ -51,8 +51,8 @@ module lmf_perm_wbuf #(
   localparam WR_LAT = `LMF_SPM_WR_LATENCY;
   localparam POISON = LANE_W - 1;
 
-  // The round trip from a credit to its return is about 11 cycles, so 12 rows keep a row-per-cycle
-  // stream going through a granted write port.
+  // A credit comes back 12 cycles after it is taken when the ports grant at once, so 12 rows keep
+  // one row per cycle going.
   localparam DEPTH = 12;
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam INDEX_W = $clog2(DEPTH);
@@ -61,30 +61,30 @@ module lmf_perm_wbuf #(
   localparam [COUNT_W-1:0] FULL = DEPTH;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
-/* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDPARAM */
   // Each stage reads only its own fields of the row control.
-`include "lmf_perm_meta.vh"
+  `include "lmf_perm_meta.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  reg  [ INDEX_W-1:0] head_reg;
-  reg  [ INDEX_W-1:0] tail_reg;
-  reg  [ COUNT_W-1:0] used_reg;
-  reg  [ COUNT_W-1:0] free_reg;
-  reg                 presented_reg;
-  reg  [  WR_LAT-1:0] check_reg;
-  reg                 uncorr_reg;
-  reg                 residue_reg;
+  reg  [  INDEX_W-1:0] head_reg;
+  reg  [  INDEX_W-1:0] tail_reg;
+  reg  [  COUNT_W-1:0] used_reg;
+  reg  [  COUNT_W-1:0] free_reg;
+  reg                  presented_reg;
+  reg  [   WR_LAT-1:0] check_reg;
+  reg                  uncorr_reg;
+  reg                  residue_reg;
 
-  wire                push;
-  wire [   LANES-1:0] poison;
+  wire                 push;
+  wire [    LANES-1:0] poison;
   wire [PAGE_BITS-1:0] pages;
-  wire                head_valid;
-  wire [ ENTRY_W-1:0] head;
-  wire                head_ready;
-  wire                accept;
-  wire                discard;
-  wire                pop;
-  wire [ ENTRY_W-1:0] entries  [0:DEPTH-1];
+  wire                 head_valid;
+  wire [  ENTRY_W-1:0] head;
+  wire                 head_ready;
+  wire                 accept;
+  wire                 discard;
+  wire                 pop;
+  wire [  ENTRY_W-1:0] entries       [0:DEPTH-1];
 
   // PAGE LOOKUP
   // AUTO_COEF rows carry a page index per lane. Other rows name one page for every lane.
@@ -151,12 +151,12 @@ module lmf_perm_wbuf #(
   // CHECKS
   always @(posedge clk) begin
     if (!rst_n) begin
-      check_reg <= {WR_LAT{1'b0}};
-      uncorr_reg <= 1'b0;
+      check_reg   <= {WR_LAT{1'b0}};
+      uncorr_reg  <= 1'b0;
       residue_reg <= 1'b0;
     end else begin
-      check_reg <= {check_reg[WR_LAT-2:0], accept};
-      uncorr_reg <= push && (|poison);
+      check_reg   <= {check_reg[WR_LAT-2:0], accept};
+      uncorr_reg  <= push && (|poison);
       residue_reg <= spm_wr_err;
     end
   end

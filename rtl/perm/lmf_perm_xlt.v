@@ -32,11 +32,11 @@ module lmf_perm_xlt #(
     input  wire                                    xlt_rsp_err,
 
     // tables
-    output wire [                                    1:0] buf_ready,
-    output wire [                       2*`LMF_CNT_W-1:0] buf_limb,
-    input  wire                                           src_buf,
-    input  wire [`LMF_PERM_PIDX_W(LANES)-1:0] src_idx,
-    output wire [                        `LMF_PAGE_W-1:0] src_page,
+    output wire [                                         1:0] buf_ready,
+    output wire [                            2*`LMF_CNT_W-1:0] buf_limb,
+    input  wire                                                src_buf,
+    input  wire [                 `LMF_PERM_PIDX_W(LANES)-1:0] src_idx,
+    output wire [                             `LMF_PAGE_W-1:0] src_page,
     output wire [2*`LMF_PERM_PAGES_MAX(LANES)*`LMF_PAGE_W-1:0] dst_table,
 
     // status
@@ -55,54 +55,55 @@ module lmf_perm_xlt #(
   localparam TABLE_BLOCK_W = PIDX_W - 3;  // block index bits within a table
   localparam STEER_W = 2 + TABLE_BLOCK_W;
   localparam [BLOCK_W-1:0] BLOCK_ONE = 1;
+  localparam [3:0] BLOCK_ROWS_LOG = 5;  // 8 pages of 4 rows
 
-  reg                   active_reg;
-  reg  [       CNT_W:0] limb_reg;
-  reg                   limb_open_reg;
-  reg                   dst_phase_reg;
-  reg  [   BLOCK_W-1:0] block_reg;
+  reg                              active_reg;
+  reg     [               CNT_W:0] limb_reg;
+  reg                              limb_open_reg;
+  reg                              dst_phase_reg;
+  reg     [           BLOCK_W-1:0] block_reg;
 
   // REQUEST REGISTER
-  reg                   req_valid_reg;
-  reg                   req_dst_reg;
-  reg                   req_buf_reg;
-  reg  [     CNT_W-1:0] req_limb_reg;
-  reg  [   BLOCK_W-1:0] req_block_reg;
+  reg                              req_valid_reg;
+  reg                              req_dst_reg;
+  reg                              req_buf_reg;
+  reg     [             CNT_W-1:0] req_limb_reg;
+  reg     [           BLOCK_W-1:0] req_block_reg;
 
   // BUFFERS
-  reg  [     CNT_W-1:0] buf_limb_reg     [0:1];
-  reg  [           1:0] issued_all_reg;
-  reg  [      OPEN_W-1:0] pend_reg         [0:1];
-  reg                   err_reg;
+  reg     [             CNT_W-1:0] buf_limb_reg       [0:1];
+  reg     [                   1:0] issued_all_reg;
+  reg     [            OPEN_W-1:0] pend_reg           [0:1];
+  reg                              err_reg;
 
   // TABLES (buffer, page)
-  reg  [2*PAGES_MAX*PAGE_W-1:0] src_table_reg;
-  reg  [2*PAGES_MAX*PAGE_W-1:0] dst_table_reg;
+  reg     [2*PAGES_MAX*PAGE_W-1:0] src_table_reg;
+  reg     [2*PAGES_MAX*PAGE_W-1:0] dst_table_reg;
 
-  wire [   BLOCK_W-1:0] last_block;
-  wire                  limb_allowed;
-  wire                  limb_start;
-  wire                  req_free;
-  wire                  load;
-  wire                  load_last;
-  wire                  accept;
-  wire                  steer_valid;
-  wire [   STEER_W-1:0] steer_data;
-  wire [    OPEN_W-1:0] steer_count;
-  wire                  steer_unused_ready;
-  wire                  steer_dst;
-  wire                  steer_buf;
-  wire [TABLE_BLOCK_W-1:0] steer_block;
-  wire [       CNT_W:0] limb_prev;
+  wire    [           BLOCK_W-1:0] last_block;
+  wire                             limb_allowed;
+  wire                             limb_start;
+  wire                             req_free;
+  wire                             load;
+  wire                             load_last;
+  wire                             accept;
+  wire                             steer_valid;
+  wire    [           STEER_W-1:0] steer_data;
+  wire    [            OPEN_W-1:0] steer_count;
+  wire                             steer_unused_ready;
+  wire                             steer_dst;
+  wire                             steer_buf;
+  wire    [     TABLE_BLOCK_W-1:0] steer_block;
+  wire    [               CNT_W:0] limb_prev;
 
-  integer               buffer;
-  integer               page;
+  integer                          buffer;
+  integer                          page;
 
   // LIMB ORDER
-  // A buffer is refilled for limb i only after the generator has left limb i - 2 and every row of
-  // that limb has passed its page lookups.
-  assign last_block = (op_rows_log > 4'd5)
-      ? ((BLOCK_ONE << (op_rows_log - 4'd5)) - BLOCK_ONE) : {BLOCK_W{1'b0}};
+  // A buffer is refilled for limb i only after the read sequencer has left limb i - 2 and every
+  // row of that limb has passed its page lookups.
+  assign last_block = (op_rows_log > BLOCK_ROWS_LOG)
+      ? ((BLOCK_ONE << (op_rows_log - BLOCK_ROWS_LOG)) - BLOCK_ONE) : {BLOCK_W{1'b0}};
   assign limb_prev = limb_reg - 1'b1;
   assign limb_allowed = (limb_reg < 2) || ((gen_limb >= limb_prev) && users_zero[limb_reg[0]]);
   assign limb_start = active_reg && !op_stop && !limb_open_reg
@@ -153,9 +154,9 @@ module lmf_perm_xlt #(
 
   always @(posedge clk) begin
     if (load) begin
-      req_dst_reg <= dst_phase_reg;
-      req_buf_reg <= limb_reg[0];
-      req_limb_reg <= limb_reg[CNT_W-1:0];
+      req_dst_reg   <= dst_phase_reg;
+      req_buf_reg   <= limb_reg[0];
+      req_limb_reg  <= limb_reg[CNT_W-1:0];
       req_block_reg <= block_reg;
     end
   end
@@ -201,8 +202,8 @@ module lmf_perm_xlt #(
       .count  (steer_count)
   );
 
-  assign steer_dst = steer_data[STEER_W-1];
-  assign steer_buf = steer_data[STEER_W-2];
+  assign steer_dst   = steer_data[STEER_W-1];
+  assign steer_buf   = steer_data[STEER_W-2];
   assign steer_block = steer_data[TABLE_BLOCK_W-1:0];
 
   // TABLE WRITES

@@ -40,7 +40,7 @@ module perm_bench #(
 
   // DUT PORTS
   reg                                     fault_en = 1'b0;
-  reg  [                 $clog2(LANES)-1:0] fault_lane = '0;
+  reg  [               $clog2(LANES)-1:0] fault_lane = '0;
   reg                                     fault_unit = 1'b0;
   reg  [                            15:0] fault_select = '0;
   reg                                     iss_valid = 1'b0;
@@ -134,24 +134,24 @@ module perm_bench #(
   integer errors = 0;
   integer cycle = 0;
   integer conflicts = 0;
-  string  casedir;
-  string  script;
+  string casedir;
+  string script;
 
   // =====================================================================
   // SCRATCHPAD MODEL
   // =====================================================================
-  bit [31:0] mem_data   [0:WORDS-1];
-  bit        mem_poison [0:WORDS-1];
-  int        mem_writes [0:WORDS-1];
-  bit        page_open  [0:MODEL_PAGES-1];  // destination pages of the running operation
+  bit [31:0] mem_data[0:WORDS-1];
+  bit mem_poison[0:WORDS-1];
+  int mem_writes[0:WORDS-1];
+  bit page_open[0:MODEL_PAGES-1];  // destination pages of the running operation
 
   function automatic integer mem_index(input integer page, input integer bank, input integer lane);
     mem_index = (page * 4 + bank) * LANES + lane;
   endfunction
 
-  reg  [RD_LAT-1:0] rd_pipe_valid = '0;
-  reg  [`LMF_PAGE_W+1:0] rd_pipe_addr [0:RD_LAT-1];
-  reg  [WR_LAT-1:0] wr_pipe_err = '0;
+  reg [RD_LAT-1:0] rd_pipe_valid = '0;
+  reg [`LMF_PAGE_W+1:0] rd_pipe_addr[0:RD_LAT-1];
+  reg [WR_LAT-1:0] wr_pipe_err = '0;
   integer wr_count = 0;
   integer first_read = -1;
   integer last_write = 0;
@@ -193,9 +193,11 @@ module perm_bench #(
       rd_rsp_valid <= rd_pipe_valid[RD_LAT-2];
       if (rd_pipe_valid[RD_LAT-2]) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          index = mem_index(rd_pipe_addr[RD_LAT-2][`LMF_PAGE_W+1:2], rd_pipe_addr[RD_LAT-2][1:0],
-                            lane);
-          row[lane*LANE_W+:LANE_W] = {mem_poison[index], 7'(mem_data[index] % 127), mem_data[index]};
+          index =
+              mem_index(rd_pipe_addr[RD_LAT-2][`LMF_PAGE_W+1:2], rd_pipe_addr[RD_LAT-2][1:0], lane);
+          row[lane*LANE_W+:LANE_W] = {
+            mem_poison[index], 7'(mem_data[index] % 127), mem_data[index]
+          };
         end
         rd_rsp_rdata <= row;
       end else begin
@@ -207,7 +209,7 @@ module perm_bench #(
       end
       rd_pipe_valid[0] <= rd_req_valid && rd_req_ready;
       if (rd_req_valid && rd_req_ready && first_read < 0) first_read = cycle;
-      rd_pipe_addr[0]  <= {rd_req_page, rd_req_bank};
+      rd_pipe_addr[0] <= {rd_req_page, rd_req_bank};
       if (rd_req_valid && rd_req_write) begin
         $display("FAIL read port asked to write");
         errors = errors + 1;
@@ -221,7 +223,7 @@ module perm_bench #(
           errors = errors + 1;
         end
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          page = wr_lane_page[lane*`LMF_PAGE_W+:`LMF_PAGE_W];
+          page  = wr_lane_page[lane*`LMF_PAGE_W+:`LMF_PAGE_W];
           index = mem_index(page, wr_req_bank, lane);
           if (!page_open[page]) begin
             $display("FAIL write to page %0d, which is no destination of the operation", page);
@@ -238,7 +240,7 @@ module perm_bench #(
         end
         if (wr_count == wr_fault_at) mismatch = 1'b1;
         last_write = cycle;
-        wr_count = wr_count + 1;
+        wr_count   = wr_count + 1;
       end
       wr_pipe_err <= {wr_pipe_err[WR_LAT-2:0], mismatch};
       wr_err <= wr_pipe_err[WR_LAT-2];
@@ -275,24 +277,24 @@ module perm_bench #(
     integer np;
     reg [`LMF_BLOCK_PAGES*`LMF_PAGE_W-1:0] pages;
     xlt_rsp_valid <= 1'b0;
-    xlt_rsp_err <= 1'b0;
+    xlt_rsp_err   <= 1'b0;
     if (!rst_n) begin
-      xlt_head = 0;
-      xlt_tail = 0;
+      xlt_head  = 0;
+      xlt_tail  = 0;
       xlt_count = 0;
     end else begin
       if (xlt_req_valid && xlt_req_ready) begin
         np = op_np[xlt_req_tag];
         case (xlt_req_opnd)
           `LMF_OPND_SRC0: base = op_src[xlt_req_tag];
-          `LMF_OPND_DST: base = op_dst[xlt_req_tag];
+          `LMF_OPND_DST:  base = op_dst[xlt_req_tag];
           default: begin
             base = 0;
             $display("FAIL translation of operand %0d", xlt_req_opnd);
             errors = errors + 1;
           end
         endcase
-        base = base + xlt_req_limb * np;
+        base  = base + xlt_req_limb * np;
         pages = '0;
         for (page = 0; page < `LMF_BLOCK_PAGES; page = page + 1) begin
           if (xlt_req_block * 8 + page < np) begin
@@ -312,7 +314,7 @@ module perm_bench #(
       if (xlt_count > 0 && cycle >= xlt_queue_time[xlt_head]) begin
         xlt_rsp_valid <= 1'b1;
         xlt_rsp_pages <= xlt_queue_err[xlt_head] ? '0 : xlt_queue_pages[xlt_head];
-        xlt_rsp_err <= xlt_queue_err[xlt_head];
+        xlt_rsp_err   <= xlt_queue_err[xlt_head];
         xlt_head = (xlt_head + 1) % XLT_DEPTH;
         xlt_count = xlt_count - 1;
         xlt_answers = xlt_answers + 1;
@@ -388,7 +390,7 @@ module perm_bench #(
     integer word;
     $readmemh($sformatf("%s/%s_d%0d.hex", casedir, script, ident), words, 0, np * 4 * LANES - 1);
     for (word = 0; word < np * 4 * LANES; word = word + 1) begin
-      mem_data[limb_word(base, np, word)] = words[word];
+      mem_data[limb_word(base, np, word)]   = words[word];
       mem_poison[limb_word(base, np, word)] = 1'b0;
     end
   endtask
@@ -429,7 +431,7 @@ module perm_bench #(
     total = 0;
     for (word = 0; word < np * 4 * LANES; word = word + 1) begin
       weight = (longint'(word) * 64'h9e3779b97f4a7c15 + 1) | 1;
-      total = total + longint'(mem_data[limb_word(base, np, word)]) * weight;
+      total  = total + longint'(mem_data[limb_word(base, np, word)]) * weight;
       if (mem_poison[limb_word(base, np, word)]) total = total ^ 64'h1;
     end
     if (total != expected) begin
@@ -441,7 +443,7 @@ module perm_bench #(
   task automatic fill(input integer base, input integer np, input integer limbs);
     integer word;
     for (word = 0; word < limbs * np * 4 * LANES; word = word + 1) begin
-      mem_data[limb_word(base, np, word)] = 32'hdeadbeef;
+      mem_data[limb_word(base, np, word)]   = 32'hdeadbeef;
       mem_poison[limb_word(base, np, word)] = 1'b0;
     end
   endtask
@@ -459,7 +461,7 @@ module perm_bench #(
     integer word;
     integer bad;
     integer total;
-    bad = 0;
+    bad   = 0;
     total = writes_total;
     for (word = 0; word < limbs * np * 4 * LANES; word = word + 1) begin
       if (mem_writes[limb_word(base, np, word)] != 1) begin
@@ -484,16 +486,15 @@ module perm_bench #(
       if (mem_poison[limb_word(base, np, index)]) found = found + 1;
     end
     if (!mem_poison[limb_word(base, np, word)] || found == 0 || found > 2) begin
-      $display("FAIL poison: word %0d %s, %0d poisoned words", word,
-               mem_poison[limb_word(base, np, word)] ? "poisoned" : "clean", found);
+      $display("FAIL poison: word %0d %s, %0d poisoned words", word, mem_poison[limb_word(
+               base, np, word)] ? "poisoned" : "clean", found);
       errors = errors + 1;
     end
   endtask
 
   task automatic issue(input integer opcode, input integer logn, input integer cnt,
                        input integer ctx, input integer tag, input longint q, input longint imm,
-                       input integer src, input integer dst, input integer np,
-                       input integer retry);
+                       input integer src, input integer dst, input integer np, input integer retry);
     reg [`LMF_UOP_W-1:0] uop;
     integer page;
     uop = '0;
@@ -542,7 +543,7 @@ module perm_bench #(
         wait_cycles(delay);
         @(negedge clk);
         kill_valid = 1'b1;
-        kill_ctx = ctx;
+        kill_ctx   = ctx;
         @(posedge clk);
         while (!kill_ack) @(posedge clk);
         wait_cycles(hold);
@@ -585,7 +586,7 @@ module perm_bench #(
       count = $fscanf(fd, "%d", command);
       if (count != 1) begin
         $display("FAIL script ends without END");
-        errors = errors + 1;
+        errors  = errors + 1;
         command = C_END;
       end
       for (index = 0; index < 16; index = index + 1) field[index] = 0;
@@ -659,9 +660,10 @@ module perm_bench #(
         end
         C_TIME: begin
           count = $fscanf(fd, "%d %d", field[0], field[1]);
-          $display("timing: tag %0d, %0d rows, %0d cycles issue to completion, %0d from first read to last write",
-                   field[0], field[1], done_cycle[field[0]] - issue_cycle[field[0]],
-                   last_write - first_read);
+          $display(
+              "timing: tag %0d, %0d rows, %0d cycles issue to completion, %0d from first read to last write",
+              field[0], field[1], done_cycle[field[0]] - issue_cycle[field[0]],
+              last_write - first_read);
         end
         C_FILL: begin
           count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
@@ -674,7 +676,7 @@ module perm_bench #(
         C_END: ;
         default: begin
           $display("FAIL unknown script command %0d", command);
-          errors = errors + 1;
+          errors  = errors + 1;
           command = C_END;
         end
       endcase
@@ -690,7 +692,7 @@ module perm_bench #(
 `else
     script = "short";
 `endif
-    if ($value$plusargs("script=%s", script)) ;
+    if ($value$plusargs("script=%s", script));
     wait_cycles(5);
     @(negedge clk);
     rst_n = 1'b1;

@@ -1,4 +1,4 @@
-"""Cases for the permutation unit bench: input limbs, expected limbs and the command scripts."""
+#!/usr/bin/env python3
 import os
 import random
 import sys
@@ -8,7 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import lmfmodel as model  # noqa: E402
 
-# Opcodes and status codes, as in rtl/include/lmf_defs.vh.
+# Opcodes and completion codes of the micro-operation bus.
 AUTO_EVAL, AUTO_COEF, MONO, MONO_SUB, EXTRACT = 0x30, 0x31, 0x32, 0x33, 0x34
 CLEAN, RESIDUE, UNCORR, ABORTED = 0, 1, 2, 4
 
@@ -22,7 +22,6 @@ FAULT_LANE, FAULT_WRITE, FAULT_XLT, FAULT_NET = 1, 2, 3, 4
 
 SRC_BASE = 0
 DST_BASE = 1024
-FILL_WORD = 0xDEADBEEF
 
 
 class Script:
@@ -269,6 +268,10 @@ def faults(script, rng, n, brief=False):
     tag = script.issue(MONO, n, 0, 77, ctx=1)
     script.add(WAIT, tag, CLEAN)
     script.check([expected(MONO, limb, 77, q)], DST_BASE)
+    script.add(KILL, 3, 3, 0)
+    tag = script.issue(MONO_SUB, n, 3, 11, ctx=3)
+    script.add(WAIT, tag, ABORTED)
+    script.add(IDLE, 4)
     script.add(KILL, 4, 0, 30)
     script.add(IDLE, 2)
     tag = script.issue(MONO, n, 0, 5, ctx=4)

@@ -1,4 +1,4 @@
-"""Cases for the permutation unit at 256 lanes, from the same generator as the 16-lane bench."""
+#!/usr/bin/env python3
 import os
 import sys
 
