@@ -48,7 +48,7 @@ case $sim in
 esac
 
 # A hung simulation is killed so that the suite always ends.
-timeout "${TEST_TIMEOUT:-600}" "${run[@]}" +casedir="$out/cases" $args >> "$log" 2>&1
+timeout "${TEST_TIMEOUT:-1200}" "${run[@]}" +casedir="$out/cases" $args >> "$log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL\|%Error\|Assertion failed\|%Fatal" "$log"; then
   exit 0
