@@ -185,60 +185,61 @@ follows the common test convention.
      - simulators
    * - ``top_regs``
      - 16, 256
-     - a read presented in the first cycle after reset, ``INIT_DONE`` within ``PAGES`` + 100 cycles,
+     - a read presented in the first cycle after reset and taken at the edge that ends it,
+       ``INIT_DONE`` within ``PAGES`` + 100 cycles,
        reset value of every register of every context, field widths and masks, ignored writes to
        read-only and unused addresses, ring size limits, the directory field mask, sequence store
        words
-     - both
+     - Verilator
    * - ``top_ext_product_1024``
      - 16, 512
      - one job: LOAD of an RLWE ciphertext, EXT_PRODUCT through the shipped microcode with l = 3 and
        the output in place, STORE, JOB_END; random latency and backpressure on both masters; stored
        ciphertext, record, context status, ``IRQ_STATUS`` and the ``irq`` pin
-     - both
+     - Verilator
    * - ``top_ext_product_2048``
      - 16, 512
      - the same at N = 2,048 with l = 2 and a separate output run, at 448 of 512 pages
-     - both
+     - Verilator
    * - ``top_perm_raw``
      - 16, 256
      - raw ``AUTO_EVAL``, ``AUTO_COEF`` (``k`` = 2N - 1 and 5), ``MONO`` (``a`` = 0, N and random),
        ``MONO_SUB`` (up to 2N - 1) and ``EXTRACT`` (first, last and random sample) at N = 1,024 and
        2,048, runs of one and two limbs
-     - both
+     - Verilator
    * - ``top_free_hazard``
      - 16, 256
      - FREE of a source whose reader waits behind two transforms, FREE of the destination of a
        running transform, FREE between two loads of one handle, each followed by loads that need
        every remaining page; then a job whose peak is the whole scratchpad, which is admitted only if
        no page was lost
-     - both
+     - Verilator
    * - ``top_twiddle_rewrite``
      - 16, 256
      - three back-to-back jobs in one context with both tables rewritten at one address between
        jobs: q1 at N = 1,024, q2 at N = 2,048, then q1 at N = 1,024 with another root, whose tag
        equals the first job's; forward, inverse and transform product
-     - both
+     - Verilator
    * - ``top_reset``
      - 16, 256
      - reset with loads and stores in flight and the bus models reset with the block, a read in the
        first cycle after reset, reset values, a job right after reset, no write of the interrupted
        job after reset; halt of an idle context, halt with a job running and one queued,
        ``HALTED``, ``STATUS.IDLE``, no burst while halted, resume
-     - both
+     - Verilator
    * - ``top_addr_window``
      - 16, 256
      - STOREs below the write window, ending one beat past it, far outside it and with a bad stride,
        and a LOAD outside the read window: each faults with ``LMF_FAULT_ADDR`` and issues no burst
        to the range; fault record, ``CTX_STATUS``, ``IRQ_STATUS``, error log entry and detail,
        ``FAULT_COUNT``, fault clear; then a STORE at the top of the window
-     - both
+     - Verilator
    * - ``top_abort``
      - 16, 256
      - abort after 12 of 128 store bursts have started on a slow write channel: the fault record only
        after the last write response, no burst to the output after the record, a second abort
        ignored, fault clear and a new job
-     - both
+     - Verilator
    * - ``top_target_ntt``
      - 256, 256
      - 65,536-point forward NTT of a resident limb, cold and prefetched, each at most 4,800 cycles,
@@ -249,16 +250,46 @@ follows the common test convention.
      - element-wise product of two resident 65,536-word limbs in at most 284 cycles, and the result
      - Verilator
 
-The target tests run in Verilator only, because a 256-lane top is too slow for Icarus.
-
 Status
 ------
 
-``lmf_top`` had not been integrated when these tests were written, so none of them has run against
-the design yet. They were brought up against a port stub of ``lmf_top`` in both simulators: the
-script interpreter, record and image checks, reset with a first-cycle read, and the watchdog. The
-checker was brought up against a stub that issues random legal traffic with reset in mid-traffic, and
-it fired on an ID out of range and on a misplaced ``WLAST``.
+The 16-lane tests were run in Verilator against the first integrated ``lmf_top``. Building one of
+them takes about five minutes, and it then runs at about 2,000 cycles a second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top_regs``, ``top_reset``, ``top_addr_window``, ``top_abort``
+     - pass
+   * - ``top_ext_product_1024``, ``top_ext_product_2048``, ``top_perm_raw``
+     - fail: the job faults with ``LMF_FAULT_QUOTA`` although it declares the peak of the Jobs
+       section
+   * - ``top_twiddle_rewrite``
+     - fail: the first job, declared at its peak, never completes
+   * - ``top_free_hazard``
+     - fail: the data master holds off read data or a write response
+
+The failures come down to two faults in the design, both reported with their cases:
+
+- A writer that does not fit the reservation while an older operation of its context is still
+  running (a transform, or a store waiting for write responses) faults the context with
+  ``LMF_FAULT_QUOTA``, or in a later build waits forever, instead of waiting for the older operation
+  to retire. The smallest case is LOAD h0, NTT_FWD h1 from h0, COPY h2 from h0, STORE h1 and h2 at
+  N = 1,024 and 16 lanes, declared at 48 pages: it faults, and at 64 pages it completes.
+- Read data or write responses are not always taken when offered.
+
+With every job declaring its whole quota, ``top_ext_product_1024`` and ``top_perm_raw`` pass, and the
+first job of ``top_twiddle_rewrite`` passes. So the external product through the shipped microcode,
+the transforms from the compact tables and every permutation operation already match the model bit
+for bit. ``top_ext_product_2048`` cannot be declared above the 512 pages of its scratchpad and still
+faults.
+
+Icarus runs the whole block at about 20 cycles a second, so every top-level test names Verilator only
+in its ``sims`` file. The script interpreter and the record and image checks were brought up in both
+simulators against a port stub. The checker was brought up against a stub that issues random legal
+traffic with reset in mid-traffic, and it fired on an ID out of range and on a misplaced ``WLAST``.
 
 The following top-level tests have not landed:
 

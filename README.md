@@ -113,12 +113,17 @@ issues).
 
 Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KNOWN without failing it.
 
-- The TFHE external product does not yet run end to end through `lmf_top`: `top_ext_product_1024` and
-  `top_ext_product_2048` end with a quota fault instead of a clean record, and so does `top_perm_raw`.
-  The cause is not yet found.
-- `top_free_hazard` fails and `top_twiddle_rewrite` gets no completion record. Neither is analysed yet.
-- `top_abort`, `top_addr_window`, `top_reset`, `top_target_ntt` and `top_target_mul` have not yet run to
-  completion against `lmf_top`. Only `top_regs` passes at the top level.
+- The TFHE external product does not yet run end to end through `lmf_top` with a correctly declared
+  peak: `top_ext_product_1024`, `top_ext_product_2048` and `top_perm_raw` end with a quota fault. A
+  writer that does not fit the reservation while an older operation of its context is still running
+  faults the context instead of waiting. With every job declaring its whole quota, the 1,024-point
+  external product and the raw permutation operations match the model bit for bit (see the
+  verification note).
+- `top_twiddle_rewrite` gets no completion record for the same reason, and `top_free_hazard` fails
+  because the data master does not always take read data or write responses when offered.
+- `top_regs` passes at the top level. `top_abort`, `top_addr_window` and `top_reset` passed in a
+  Verilator run against the integrated `lmf_top` but no full `make test` run has reached them yet, and
+  `top_target_ntt` and `top_target_mul` (256 lanes) have not yet completed against `lmf_top`.
 - The fault campaign of 2,000 upsets during a mixed CKKS and TFHE job stream, and the containment test of
   a faulted context's pages freed within 5,000 cycles with other contexts running, are not built.
 - Only the TFHE external product has microcode. The other eleven procedure commands have empty
