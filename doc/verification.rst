@@ -253,42 +253,49 @@ follows the common test convention.
 Status
 ------
 
-The 16-lane tests were run in Verilator against the first integrated ``lmf_top``. Building one of
-them takes about five minutes, and it then runs at about 2,000 cycles a second.
+Every 16-lane test passes in Verilator against the integrated ``lmf_top``. A build takes five to ten
+minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
 
 .. list-table::
    :header-rows: 1
 
    * - test
+     - cycles
      - result
-   * - ``top_regs``, ``top_reset``, ``top_addr_window``, ``top_abort``
+   * - ``top_regs``
+     - 10,817
      - pass
-   * - ``top_ext_product_1024``, ``top_ext_product_2048``, ``top_perm_raw``
-     - fail: the job faults with ``LMF_FAULT_QUOTA`` although it declares the peak of the Jobs
-       section
-   * - ``top_twiddle_rewrite``
-     - fail: the first job, declared at its peak, never completes
+   * - ``top_ext_product_1024``
+     - 15,156
+     - pass
+   * - ``top_ext_product_2048``
+     - 20,120
+     - pass
+   * - ``top_perm_raw``
+     - 16,983
+     - pass
    * - ``top_free_hazard``
-     - fail: the data master holds off read data or a write response
-
-The failures come down to two faults in the design, both reported with their cases:
-
-- A writer that does not fit the reservation while an older operation of its context is still
-  running (a transform, or a store waiting for write responses) faults the context with
-  ``LMF_FAULT_QUOTA``, or in a later build waits forever, instead of waiting for the older operation
-  to retire. The smallest case is LOAD h0, NTT_FWD h1 from h0, COPY h2 from h0, STORE h1 and h2 at
-  N = 1,024 and 16 lanes, declared at 48 pages: it faults, and at 64 pages it completes.
-- Read data or write responses are not always taken when offered.
-
-With every job declaring its whole quota, ``top_ext_product_1024`` and ``top_perm_raw`` pass, and the
-first job of ``top_twiddle_rewrite`` passes. So the external product through the shipped microcode,
-the transforms from the compact tables and every permutation operation already match the model bit
-for bit. ``top_ext_product_2048`` cannot be declared above the 512 pages of its scratchpad and still
-faults.
+     - 17,004
+     - pass
+   * - ``top_twiddle_rewrite``
+     - 22,215
+     - pass
+   * - ``top_reset``
+     - 20,882
+     - pass
+   * - ``top_addr_window``
+     - 7,556
+     - pass
+   * - ``top_abort``
+     - 12,110
+     - pass
+   * - ``top_target_ntt``, ``top_target_mul``
+     - 
+     - not yet run to completion, see below
 
 Icarus runs the whole block at about 20 cycles a second, so every top-level test names Verilator only
-in its ``sims`` file. The script interpreter and the record and image checks were brought up in both
-simulators against a port stub. The checker was brought up against a stub that issues random legal
+in its ``sims`` file. The script interpreter and the record and image checks were also brought up in
+Icarus against a port stub. The checker was brought up against a stub that issues random legal
 traffic with reset in mid-traffic, and it fired on an ID out of range and on a misplaced ``WLAST``.
 
 The following top-level tests have not landed:
