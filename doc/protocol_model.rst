@@ -368,7 +368,11 @@ the specification of the scoreboard and the memory manager.
    applies every later commit of the context as a discard. Credits that arrive
    after that go straight back to the pool. The completion record is written
    when the context has no entry in the window, no retire waiting, no version,
-   no charge and no reservation left.
+   no charge and no reservation left. The memory manager checks the first two
+   terms on its own slot records, because a slot stays open from its bind
+   until its retire has been applied. A discarding retire that waits behind
+   other contexts' retires therefore holds back the kill acknowledge and the
+   job release (mmu_kill_queued_retire).
 8. A reissue waits for a free unit of the same kind and passes through issue
    but not through the table pipeline. It reuses the bound source versions, the
    destination version and the pages already popped. The entry holds the

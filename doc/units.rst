@@ -728,7 +728,7 @@ Job control
    * - ``jrel_done``
      - mmu to ctx
      - 1
-     - pulse, the context owns no page and no reservation
+     - pulse, the context owns no page and no reservation, and every retire of it has been applied
    * - ``job_active``
      - ctx to rel
      - ``CTXS``

@@ -265,10 +265,25 @@ module lmf_mmu_rsv #(
     for (q = 0; q < PARTS; q = q + 1) part_sum = part_sum + part_reg[q*COUNT_W+:COUNT_W];
   end
 
+  // CLEAN CONTEXTS
+  // A slot that is bound, undone or retiring still counts. Its retire may wait in the queue
+  // behind other contexts' retires after every page of the context has returned, and a kill
+  // acknowledged in that gap would let the late commit land on a reused context.
+  reg     [CTXS-1:0] occupied;
+  integer            o;
+
+  always @* begin
+    occupied = {CTXS{1'b0}};
+    for (o = 0; o < SLOTS; o = o + 1) begin
+      if (slot_state_flat[o*STATE_W+:STATE_W] != `LMF_MMU_SLOT_FREE)
+        occupied[slot_ctx_flat[o*CTX_W+:CTX_W]] = 1'b1;
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < CTXS; g = g + 1) begin : g_clean
-      assign clean[g] = (peak_reg[g*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) &&
+      assign clean[g] = !occupied[g] && (peak_reg[g*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) &&
           (used_reg[g*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) && (pages_reg[g*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) &&
           (versions_reg[g*VCOUNT_W+:VCOUNT_W] == {VCOUNT_W{1'b0}});
     end
