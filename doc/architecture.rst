@@ -2252,8 +2252,8 @@ The protocol models in the protocol model note bind at dispatch, as this design 
 
 The four counterexamples that concern the scoreboard are directed cases of ``sb_directed``, run
 against a memory manager model that applies retires late and credits released versions through a
-slow release engine. The two ``mmu_cex`` cases (version numbers handed out twice, lost count
-updates) are internal to the memory manager's table pipeline and have no scoreboard counterpart.
+slow release engine. The four ``mmu_cex`` unit tests (version numbers handed out twice, lost count
+updates, commit after the sweep, stale latest version) drive the memory manager alone.
 
 .. list-table::
    :header-rows: 1

@@ -476,46 +476,58 @@ Fixed by the T2 to T1 bypass of the handle table (cycle rule 2).
 
 .. list-table:: Directed tests from the counterexamples
    :header-rows: 1
-   :widths: 28 72
+   :widths: 22 22 56
 
-   * - Test
+   * - Counterexample
+     - Test
      - Stimulus
-   * - sb_cex_close_discard
+   * - Close before the discard is applied
+     - sb_cex_close_discard
      - Abort a context one cycle after its writer is bound, with the memory
        manager's retire path held busy. The writer must leave through a
        discarding retire, and every page must return before the completion
        record.
-   * - sb_cex_free_after_commit
+   * - FREE overtakes the commit
+     - sb_cex_free_after_commit
      - LOAD a followed at once by FREE a, with the commit delayed at the
        memory manager. FREE's retire must be applied after the commit, and a's
        page must return.
-   * - sb_cex_quota_waw
+   * - Quota fault during a release
+     - sb_cex_quota_waw
      - A job declared with 1 page running LOAD a, FREE a, LOAD a, with LOAD's
        commit and FREE's retire applied late. The job must complete with no
        quota error.
-   * - sb_cex_quota_release
+   * - Quota fault with nothing in flight, quota fault during a release
+     - sb_cex_quota_release
      - A job declared with 2 pages running LOAD a three times, and again
        LOAD a, LOAD a, NTT a, with the release engine busy with another
        context's pages when the last writer becomes oldest. The job must
        complete with no quota error.
-   * - mmu_cex_vid_back_to_back
+   * - Version number handed out twice
+     - mmu_cex_vid_back_to_back
      - Binds whose version numbers are popped on consecutive cycles (a writer
        of a run of limbs, and an NTT with its scratch area), with the version
        list nearly empty. Each version must get its own number.
-   * - mmu_cex_ref_bypass
+   * - Lost count update
+     - mmu_cex_ref_bypass
      - Two writers of one handle bound back to back, and a retire step right
        behind a bind step on the same version. Counts must stay exact, and
        each version must be released once, after its last reference.
-   * - mmu_cex_commit_after_sweep
-     - A clean LOAD's retire held in the retire queue behind another
-       context's retires when its context is aborted, and again when its
-       JOB_END's release arrives. The commit must be applied as a discard,
-       every page must return and the completion record must follow.
-   * - mmu_cex_latest_bypass
-     - A destination bind step of handle a right behind another step that
-       writes a's row (the commit of an older writer of a, or a second
-       writer of a). The older version must lose its latest reference and be
-       released after the younger commits.
+   * - Commit after the sweep
+     - mmu_cex_commit_after_sweep
+     - A clean LOAD's commit sent right behind six eight-limb retires of
+       another context, then its context aborted, and again with its JOB_END
+       retired and the job release sent at once. The sweep of the LOAD's
+       handle must reach the table before the commit step, the commit must be
+       applied as a discard, and every page must be back, with the LOAD's page
+       unowned, when the kill is acknowledged or the release is reported.
+   * - Stale latest version
+     - mmu_cex_latest_bypass
+     - A destination bind step of handle a in the cycle after the commit step
+       of an older writer of a, the same two steps in the opposite order, and
+       two writers of a bound on consecutive handshakes. The older version
+       must keep its page until the younger writer commits and then be
+       released exactly once.
 
 Results
 -------
