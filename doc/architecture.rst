@@ -2387,8 +2387,9 @@ dispatch is taken in the first cycle after reset.
      - FENCE retires after the older entry, the younger one issues after the FENCE, JOB_END retires
        last, and another context is not held
    * - ``binding_error``
-     - a STORE of an unloaded handle faults with ``LMF_FAULT_PARAM`` and leaves without a retire
-       pulse
+     - a STORE of an unloaded handle faults with ``LMF_FAULT_UNMAPPED``, a STORE refused by the
+       memory manager model as a prime mismatch faults with ``LMF_FAULT_PARAM``, and both leave
+       without a retire pulse
    * - ``fault_codes``
      - second residue failure, ``ST_UNCORR``, bus errors on the DMA, key and NTT ports and
        ``ST_ADDR`` give their codes, one report each, and each failing entry retires before its kill

@@ -1037,6 +1037,67 @@ record carries the first fault's code.
 
 When ``STATUS.FATAL`` is set, admission stops. Running jobs may complete. Software resets the block.
 
+Fault codes
+~~~~~~~~~~~
+
+The code is reported in ``CTX_STATUS``, in the completion record and in the error log. Its values
+are the ``LMF_FAULT_*`` definitions of ``rtl/include/lmf_defs.vh`` and ``sw/lmf_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - cause
+   * - 0x01
+     - ``RESIDUE``
+     - second residue or write-port check failure of one micro-operation
+   * - 0x02
+     - ``UNCORR``
+     - uncorrectable operand word or committed page
+   * - 0x03
+     - ``DATA_BUS``
+     - error response on the data master
+   * - 0x04
+     - ``KEY_BUS``
+     - error response on the key master
+   * - 0x05
+     - ``WATCHDOG``
+     - watchdog expiry
+   * - 0x06
+     - ``OPCODE``
+     - unknown or misplaced opcode
+   * - 0x07
+     - ``HANDLE``
+     - handle run outside 0 to 255
+   * - 0x08
+     - ``PARAM``
+     - limb count, degree, prime index, loop count or parameter block out of range, or a source
+       whose degree or prime index differs from the micro-operation's
+   * - 0x09
+     - ``QUOTA``
+     - declared peak above ``QUOTA``, or a job that uses more than it declared
+   * - 0x0A
+     - ``ADDR``
+     - host address outside the context's window, or not 64-byte aligned
+   * - 0x0B
+     - ``ABORT``
+     - host abort
+   * - 0x0C
+     - ``CTRL_ECC``
+     - uncorrectable word in a per-context control entry
+   * - 0x0D
+     - ``TWIDDLE``
+     - uncorrectable twiddle word, and again on the reissue
+   * - 0x0E
+     - ``RING_BUS``
+     - error response on a descriptor, parameter block or completion record access
+   * - 0x0F
+     - ``UNMAPPED``
+     - a source handle with no version when its micro-operation is bound (never loaded, or freed)
+
+A micro-operation whose sources have both an unmapped handle and a mismatch gives ``UNMAPPED``.
+
 Requests that meet
 ------------------
 

@@ -218,9 +218,11 @@ size and N = 1,024). The reservation charge of a writer is its destination pages
      - none
 
 A source must be mapped, and its degree must equal ``LOGN``. Its prime index must equal ``PIDX``, except
-the ``SRC0`` of ``BCONV``, whose prime index is ``IMM[3:0]``. A violation is reported by ``bind_err`` and
-faults the context with ``FAULT_PARAM`` (or ``FAULT_HANDLE`` for an unmapped source). A destination takes
-the degree and prime index of the micro-operation.
+the ``SRC0`` of ``BCONV``, whose prime index is ``IMM[3:0]``. A violation is reported by ``bind_err``, and
+the scoreboard faults the context with the code in ``bind_err_code``. A source limb with no version gives
+``FAULT_UNMAPPED``, even when another limb of the same micro-operation has a degree or prime mismatch, and
+a mismatch alone gives ``FAULT_PARAM``. A destination takes the degree and prime index of the
+micro-operation.
 
 Issue (``lmf_sb_top`` to each execution unit). The scoreboard has one issue port per unit kind:
 ``mau``, ``ntt``, ``perm``, ``scale``, ``dma`` and ``key``. Port names below are prefixed with the kind
@@ -302,6 +304,10 @@ Binding, retire and reservation (``lmf_sb_top`` and ``lmf_mmu_top``)
      - 1
      - pulse one cycle after the transfer: a source handle has no version or a degree or prime
        mismatch, so the entry retires with a fault and binds nothing
+   * - ``bind_err_code``
+     - mmu to sb
+     - ``FAULT_W``
+     - with ``bind_err``, ``FAULT_UNMAPPED`` or ``FAULT_PARAM``
    * - ``rsv_req_valid``
      - sb to mmu
      - 1

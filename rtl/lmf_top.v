@@ -178,6 +178,7 @@ module lmf_top #(
   wire [             `LMF_TAG_W-1:0] bind_tag;
   wire [             `LMF_UOP_W-1:0] bind_uop;
   wire                               bind_err;
+  wire [           `LMF_FAULT_W-1:0] bind_err_code;
   wire                               rsv_req_valid;
   wire                               rsv_req_ready;
   wire [             `LMF_TAG_W-1:0] rsv_req_tag;
@@ -565,6 +566,7 @@ module lmf_top #(
       .bind_tag        (bind_tag),
       .bind_uop        (bind_uop),
       .bind_err        (bind_err),
+      .bind_err_code   (bind_err_code),
       .rsv_req_valid   (rsv_req_valid),
       .rsv_req_ready   (rsv_req_ready),
       .rsv_req_tag     (rsv_req_tag),
@@ -601,6 +603,7 @@ module lmf_top #(
       .bind_tag         (bind_tag),
       .bind_uop         (bind_uop),
       .bind_err         (bind_err),
+      .bind_err_code    (bind_err_code),
       .rsv_req_valid    (rsv_req_valid),
       .rsv_req_ready    (rsv_req_ready),
       .rsv_req_tag      (rsv_req_tag),

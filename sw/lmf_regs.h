@@ -263,5 +263,6 @@
 #define LMF_FAULT_CTRL_ECC          0x0Cu
 #define LMF_FAULT_TWIDDLE           0x0Du
 #define LMF_FAULT_RING_BUS          0x0Eu
+#define LMF_FAULT_UNMAPPED          0x0Fu
 
 #endif

@@ -204,6 +204,7 @@
 `define LMF_FAULT_CTRL_ECC  8'h0c  // double error in a per-context control entry
 `define LMF_FAULT_TWIDDLE   8'h0d  // uncorrectable twiddle word, reissue failed too
 `define LMF_FAULT_RING_BUS  8'h0e  // error response on a descriptor or parameter fetch
+`define LMF_FAULT_UNMAPPED  8'h0f  // source handle with no version at binding
 
 // =====================================================================
 // FAULT SOURCES (per-unit counters and error log)

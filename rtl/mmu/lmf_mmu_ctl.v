@@ -24,6 +24,7 @@ module lmf_mmu_ctl #(
     // bind results, one per bind step
     output wire bind_done_valid,
     output wire bind_done_err,
+    output wire bind_done_unmapped, // the failed step read no version
 
     // side effects for the other tables
     output wire                      bt_wr_valid,
@@ -554,7 +555,8 @@ module lmf_mmu_ctl #(
       (s1_kind == `LMF_MMU_B_SCR));
 
   assign bind_done_valid = s1_bind;
-  assign bind_done_err   = s1_bind && !check_ok;
+  assign bind_done_err = s1_bind && !check_ok;
+  assign bind_done_unmapped = s1_valid_reg && (s1_kind == `LMF_MMU_B_SRC) && !latest_valid;
 
   // side effects, registered so the other tables see them one cycle after the bind table
   reg             bt_out_valid_reg;

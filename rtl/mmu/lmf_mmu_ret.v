@@ -36,9 +36,7 @@ module lmf_mmu_ret (
     // control pipeline
     output wire                       step_valid,
     input  wire                       step_ready,
-    output wire [`LMF_MMU_STEP_W-1:0] step,
-
-    output wire idle
+    output wire [`LMF_MMU_STEP_W-1:0] step
 );
 
   localparam SLOTS = `LMF_WINDOW;
@@ -213,6 +211,5 @@ module lmf_mmu_ret (
   assign refund_valid = finish;
   assign refund_ctx   = ctx_reg;
   assign refund_pages = charge - allocated;
-  assign idle         = !active_reg && !queue_valid && !(|undo);
 
 endmodule

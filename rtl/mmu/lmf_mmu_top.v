@@ -13,20 +13,21 @@ module lmf_mmu_top #(
     input wire rst_n,
 
     // binding, reservation and retire
-    input  wire                  bind_valid,
-    output wire                  bind_ready,
-    input  wire [`LMF_TAG_W-1:0] bind_tag,
-    input  wire [`LMF_UOP_W-1:0] bind_uop,
-    output wire                  bind_err,
-    input  wire                  rsv_req_valid,
-    output wire                  rsv_req_ready,
-    input  wire [`LMF_TAG_W-1:0] rsv_req_tag,
-    output wire                  rsv_rsp_valid,
-    output wire                  rsv_rsp_fit,
-    output wire                  rsv_rsp_final,
-    input  wire                  ret_valid,
-    input  wire [`LMF_TAG_W-1:0] ret_tag,
-    input  wire                  ret_commit,
+    input  wire                    bind_valid,
+    output wire                    bind_ready,
+    input  wire [  `LMF_TAG_W-1:0] bind_tag,
+    input  wire [  `LMF_UOP_W-1:0] bind_uop,
+    output wire                    bind_err,
+    output wire [`LMF_FAULT_W-1:0] bind_err_code,
+    input  wire                    rsv_req_valid,
+    output wire                    rsv_req_ready,
+    input  wire [  `LMF_TAG_W-1:0] rsv_req_tag,
+    output wire                    rsv_rsp_valid,
+    output wire                    rsv_rsp_fit,
+    output wire                    rsv_rsp_final,
+    input  wire                    ret_valid,
+    input  wire [  `LMF_TAG_W-1:0] ret_tag,
+    input  wire                    ret_commit,
 
     // translation, one port per unit
     input  wire [                             `LMF_XLT_PORTS-1:0] xlt_req_valid,
@@ -239,6 +240,7 @@ module lmf_mmu_top #(
   wire [STEP_W-1:0] bind_step;
   wire              bind_done_valid;
   wire              bind_done_err;
+  wire              bind_done_unmapped;
   wire              bind_busy;
   wire [ CTX_W-1:0] bind_busy_ctx;
 
@@ -285,7 +287,6 @@ module lmf_mmu_top #(
   wire              refund_valid;
   wire [ CTX_W-1:0] refund_ctx;
   wire [NEED_W-1:0] refund_pages;
-  wire              ret_idle;
 
   lmf_mmu_ret u_ret (
       .clk             (clk),
@@ -312,8 +313,7 @@ module lmf_mmu_top #(
       .refund_pages    (refund_pages),
       .step_valid      (ret_step_valid),
       .step_ready      (ret_step_ready),
-      .step            (ret_step),
-      .idle            (ret_idle)
+      .step            (ret_step)
   );
 
   // SWEEP
@@ -380,45 +380,46 @@ module lmf_mmu_top #(
   lmf_mmu_ctl #(
       .VERSIONS(VERSIONS)
   ) u_ctl (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_done       (ctl_init_done),
-      .bind_step_valid (bind_step_valid),
-      .bind_step_ready (bind_step_ready),
-      .bind_step       (bind_step),
-      .ret_step_valid  (ret_step_valid),
-      .ret_step_ready  (ret_step_ready),
-      .ret_step        (ret_step),
-      .sweep_step_valid(sweep_step_valid),
-      .sweep_step_ready(sweep_step_ready),
-      .sweep_step      (sweep_step),
-      .bind_done_valid (bind_done_valid),
-      .bind_done_err   (bind_done_err),
-      .bt_wr_valid     (bt_wr_valid),
-      .bt_wr_addr      (bt_wr_addr),
-      .bt_wr_code      (bt_wr_code),
-      .dclr_valid      (dclr_valid),
-      .dclr_version    (dclr_version),
-      .dclr_ctx        (dclr_ctx),
-      .cset_valid      (cset_valid),
-      .cset_version    (cset_version),
-      .vnew_valid      (vnew_valid),
-      .vnew_ctx        (vnew_ctx),
-      .relq_valid      (relq_valid),
-      .relq_ready      (relq_ready),
-      .relq_version    (relq_version),
-      .busy            (ctl_busy),
-      .stage_ctx       (ctl_stage_ctx),
-      .decq_push_valid (decq_push_valid),
-      .decq_push_ctx   (decq_push_ctx),
-      .decq_pop_valid  (decq_pop_valid),
-      .decq_pop_ctx    (decq_pop_ctx),
-      .relq_push_valid (relq_push_valid),
-      .relq_push_ctx   (relq_push_ctx),
-      .flt_event       (ctl_flt),
-      .flt_event_ctx   (ctl_flt_ctx),
-      .flt_event_info  (ctl_flt_info),
-      .fatal_event     (ctl_fatal)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (ctl_init_done),
+      .bind_step_valid   (bind_step_valid),
+      .bind_step_ready   (bind_step_ready),
+      .bind_step         (bind_step),
+      .ret_step_valid    (ret_step_valid),
+      .ret_step_ready    (ret_step_ready),
+      .ret_step          (ret_step),
+      .sweep_step_valid  (sweep_step_valid),
+      .sweep_step_ready  (sweep_step_ready),
+      .sweep_step        (sweep_step),
+      .bind_done_valid   (bind_done_valid),
+      .bind_done_err     (bind_done_err),
+      .bind_done_unmapped(bind_done_unmapped),
+      .bt_wr_valid       (bt_wr_valid),
+      .bt_wr_addr        (bt_wr_addr),
+      .bt_wr_code        (bt_wr_code),
+      .dclr_valid        (dclr_valid),
+      .dclr_version      (dclr_version),
+      .dclr_ctx          (dclr_ctx),
+      .cset_valid        (cset_valid),
+      .cset_version      (cset_version),
+      .vnew_valid        (vnew_valid),
+      .vnew_ctx          (vnew_ctx),
+      .relq_valid        (relq_valid),
+      .relq_ready        (relq_ready),
+      .relq_version      (relq_version),
+      .busy              (ctl_busy),
+      .stage_ctx         (ctl_stage_ctx),
+      .decq_push_valid   (decq_push_valid),
+      .decq_push_ctx     (decq_push_ctx),
+      .decq_pop_valid    (decq_pop_valid),
+      .decq_pop_ctx      (decq_pop_ctx),
+      .relq_push_valid   (relq_push_valid),
+      .relq_push_ctx     (relq_push_ctx),
+      .flt_event         (ctl_flt),
+      .flt_event_ctx     (ctl_flt_ctx),
+      .flt_event_info    (ctl_flt_info),
+      .fatal_event       (ctl_fatal)
   );
 
   // PAGE PIPELINE
@@ -602,8 +603,7 @@ module lmf_mmu_top #(
   );
 
   // FAULTS
-  // Two reports in one cycle are rare enough that the second is dropped. Both name a context
-  // that is faulted anyway, or a shared table that already raised fatal.
+  // A second report in the same cycle is dropped. Its context is faulted anyway, or fatal is set.
   reg             flt_valid_reg;
   reg [CTX_W-1:0] flt_ctx_reg;
   reg [     31:0] flt_info_reg;
@@ -629,9 +629,21 @@ module lmf_mmu_top #(
   assign flt_info  = flt_info_reg;
   assign fatal     = fatal_reg;
 
+  // BIND ERROR CODE
+  // An unmapped source limb anywhere in the bind outranks a degree or prime mismatch. The flag is
+  // cleared as the next bind opens, which is no earlier than the cycle in which bind_err is high.
+  reg bind_unmapped_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) bind_unmapped_reg <= 1'b0;
+    else if (open_valid) bind_unmapped_reg <= 1'b0;
+    else if (bind_done_unmapped) bind_unmapped_reg <= 1'b1;
+  end
+
+  assign bind_err_code = bind_unmapped_reg ? `LMF_FAULT_UNMAPPED : `LMF_FAULT_PARAM;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_top = ^{prel_ready, ret_idle, unused_unreserved,
-                      unused_vid_count, unused_vid_corrected};
+  wire unused_top = ^{prel_ready, unused_unreserved, unused_vid_count, unused_vid_corrected};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

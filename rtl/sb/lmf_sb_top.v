@@ -73,20 +73,21 @@ module lmf_sb_top (
     input  wire [`LMF_STATUS_W-1:0] key_cpl_status,
 
     // memory manager
-    output wire                  bind_valid,
-    input  wire                  bind_ready,
-    output wire [`LMF_TAG_W-1:0] bind_tag,
-    output wire [`LMF_UOP_W-1:0] bind_uop,
-    input  wire                  bind_err,
-    output wire                  rsv_req_valid,
-    input  wire                  rsv_req_ready,
-    output wire [`LMF_TAG_W-1:0] rsv_req_tag,
-    input  wire                  rsv_rsp_valid,
-    input  wire                  rsv_rsp_fit,
-    input  wire                  rsv_rsp_final,
-    output wire                  ret_valid,
-    output wire [`LMF_TAG_W-1:0] ret_tag,
-    output wire                  ret_commit,
+    output wire                    bind_valid,
+    input  wire                    bind_ready,
+    output wire [  `LMF_TAG_W-1:0] bind_tag,
+    output wire [  `LMF_UOP_W-1:0] bind_uop,
+    input  wire                    bind_err,
+    input  wire [`LMF_FAULT_W-1:0] bind_err_code,
+    output wire                    rsv_req_valid,
+    input  wire                    rsv_req_ready,
+    output wire [  `LMF_TAG_W-1:0] rsv_req_tag,
+    input  wire                    rsv_rsp_valid,
+    input  wire                    rsv_rsp_fit,
+    input  wire                    rsv_rsp_final,
+    output wire                    ret_valid,
+    output wire [  `LMF_TAG_W-1:0] ret_tag,
+    output wire                    ret_commit,
 
     // context manager
     output wire                  jend_valid,
@@ -321,8 +322,7 @@ module lmf_sb_top (
   wire             alloc;
   wire [SLOTS-1:0] alloc_slot;
 
-  // The binding port is a single register, so dispatch stalls while the memory manager holds
-  // bind_ready low.
+  // The bind port is one register, so dispatch stalls while bind_ready is low.
   assign disp_ready = rst_n && (|free_slot) && credit_reg[new_ctx] &&
       (!bind_valid_reg || bind_ready);
   assign alloc = disp_valid && disp_ready;
@@ -747,7 +747,7 @@ module lmf_sb_top (
 
   assign src_valid[PORTS] = check_valid_reg && bind_err;
   assign src_ctx[PORTS*CTX_W+:CTX_W] = fail_ctx;
-  assign src_code[PORTS*FAULT_W+:FAULT_W] = `LMF_FAULT_PARAM;
+  assign src_code[PORTS*FAULT_W+:FAULT_W] = bind_err_code;
   assign src_info[PORTS*32+:32] = fault_info(
       check_tag_reg, check_op, {STATUS_W{1'b0}}, CAUSE_BINDING
   );

@@ -35,7 +35,7 @@ DIRECT_OPS = {DESC_FENCE: OP["FENCE"], DESC_FREE: OP["FREE"], DESC_LOAD: OP["LOA
 # FAULT CODES AND RECORD STATUS
 FAULT = dict(NONE=0x00, RESIDUE=0x01, UNCORR=0x02, DATA_BUS=0x03, KEY_BUS=0x04, WATCHDOG=0x05,
              OPCODE=0x06, HANDLE=0x07, PARAM=0x08, QUOTA=0x09, ADDR=0x0A, ABORT=0x0B,
-             CTRL_ECC=0x0C, TWIDDLE=0x0D, RING_BUS=0x0E)
+             CTRL_ECC=0x0C, TWIDDLE=0x0D, RING_BUS=0x0E, UNMAPPED=0x0F)
 STATUS_OK, STATUS_QUOTA, STATUS_FAULT = 0, 1, 2
 
 HANDLES = 256
@@ -476,7 +476,7 @@ class Executor:
     def source(self, handle, micro, pidx=None):
         limb = self.handles.get(handle)
         if limb is None:
-            raise Fault(FAULT["HANDLE"], micro.op)
+            raise Fault(FAULT["UNMAPPED"], micro.op)
         if limb.logn != micro.logn or limb.pidx != (micro.pidx if pidx is None else pidx):
             raise Fault(FAULT["PARAM"], micro.op)
         return limb.values

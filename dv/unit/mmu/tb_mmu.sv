@@ -1,5 +1,6 @@
 // Memory manager against a scoreboard model, unit translation traffic and a reference model of versions and pages.
 `include "lmf_defs.vh"
+`include "lmf_mmu_defs.vh"
 
 module tb_mmu;
 
@@ -18,6 +19,10 @@ module tb_mmu;
   localparam MAXB = 16;  // blocks per limb kept by the model
   localparam HMAX = 20;  // handles a job writes
   localparam BAD_HANDLE = 40;  // never written
+  localparam PROBE_CX = 2;  // context and handle of the fault probe
+  localparam PROBE_HANDLE = 33;
+  localparam BAD_PARAM = 1;  // expected bind failures
+  localparam BAD_UNMAPPED = 2;
   localparam QDEPTH = 512;
   localparam NONE = -1;
 
@@ -80,6 +85,7 @@ module tb_mmu;
 
   wire bind_ready;
   wire bind_err;
+  wire [`LMF_FAULT_W-1:0] bind_err_code;
   wire rsv_req_ready;
   wire rsv_rsp_valid;
   wire rsv_rsp_fit;
@@ -114,6 +120,7 @@ module tb_mmu;
       .bind_tag         (bind_tag_r),
       .bind_uop         (bind_uop_r),
       .bind_err         (bind_err),
+      .bind_err_code    (bind_err_code),
       .rsv_req_valid    (rsv_req_valid_r),
       .rsv_req_ready    (rsv_req_ready),
       .rsv_req_tag      (rsv_req_tag_r),
@@ -158,6 +165,7 @@ module tb_mmu;
   );
 
   // COVERAGE COUNTERS
+  integer n_bind_param = 0;
   integer n_bind = 0, n_bind_err = 0, n_ret = 0, n_discard = 0, n_kill = 0, n_jrel = 0;
   integer n_xlt = 0, n_alloc = 0, n_repeat = 0, n_reissue = 0, n_not_fit = 0, n_fit_after = 0;
   integer n_free_behind = 0, n_quiet = 0, n_quota_kill = 0, n_bad_xlt = 0, n_own = 0;
@@ -243,6 +251,7 @@ module tb_mmu;
   integer own_page = 0;
   integer own_checking = 0;
   integer pause = 0;
+  integer probing = 0;  // the fault probe at the end drives the bind port
   integer quiet_start = 0;
   integer quiet_page = 0;
   integer next_quiet = QUIET_EVERY;
@@ -462,8 +471,11 @@ module tb_mmu;
   endfunction
 
   // true when a bind of this shape would be refused
+  // 0 binds, BAD_PARAM for a degree or prime mismatch, BAD_UNMAPPED when any source limb has no
+  // version, which outranks a mismatch.
   function integer bind_bad(input integer cx, input integer op, input integer limbs, input integer logn,
-                            input integer s0, input integer s1, input integer s2, input integer imm);
+                            input integer s0, input integer s1, input integer s2, input integer imm,
+                            input integer pidx);
     integer c0, c1, c2, l, v, bad;
     begin
       c0 = shape_count(op, limbs, 0);
@@ -472,15 +484,19 @@ module tb_mmu;
       bad = 0;
       for (l = 0; l < c0; l = l + 1) begin
         v = h_latest[cx*256+((s0+l)&255)];
-        if ((v == NONE) || (mv_logn[v] != logn) || (mv_pidx[v] != ((op == OP_BCONV) ? imm : 0))) bad = 1;
+        if (v == NONE) bad = BAD_UNMAPPED;
+        else if (((mv_logn[v] != logn) || (mv_pidx[v] != ((op == OP_BCONV) ? imm : pidx))) && (bad == 0))
+          bad = BAD_PARAM;
       end
       for (l = 0; l < c1; l = l + 1) begin
         v = h_latest[cx*256+((s1+l)&255)];
-        if ((v == NONE) || (mv_logn[v] != logn) || (mv_pidx[v] != 0)) bad = 1;
+        if (v == NONE) bad = BAD_UNMAPPED;
+        else if (((mv_logn[v] != logn) || (mv_pidx[v] != pidx)) && (bad == 0)) bad = BAD_PARAM;
       end
       for (l = 0; l < c2; l = l + 1) begin
         v = h_latest[cx*256+((s2+l)&255)];
-        if ((v == NONE) || (mv_logn[v] != logn) || (mv_pidx[v] != 0)) bad = 1;
+        if (v == NONE) bad = BAD_UNMAPPED;
+        else if (((mv_logn[v] != logn) || (mv_pidx[v] != pidx)) && (bad == 0)) bad = BAD_PARAM;
       end
       bind_bad = bad;
     end
@@ -754,7 +770,7 @@ module tb_mmu;
   end
 
   // SCOREBOARD, UNITS AND CONTEXT MANAGER MODEL
-  integer s, cx, op, limbs, logn, c0, c1, c2, cd, cs, base0, base1, base2, dst, imm, olds, bad_bind;
+  integer s, cx, op, limbs, logn, c0, c1, c2, cd, cs, base0, base1, base2, dst, imm, olds, bad_bind, bad_pidx;
   integer younger_ok, oldest, any_out, want, pg, vv, port;
   reg [8*`LMF_PAGE_W-1:0] rsp_pages;
 
@@ -795,6 +811,8 @@ module tb_mmu;
       end
     end else if (!rst_n) begin
       // nothing is offered while in reset
+    end else if (probing) begin
+      // the fault probe owns the ports
     end else if ((cycle == RESET_AT) && !reset_done) begin
       reset_done = 1;
       reset_hold = 3;
@@ -813,7 +831,9 @@ module tb_mmu;
       // BIND HANDSHAKE
       if (bind_err_due) begin
         bind_err_due = 0;
-        if (bind_err !== bind_expect_err[0]) fail("bind_err differs from the model");
+        if (bind_err !== (bind_expect_err != 0)) fail("bind_err differs from the model");
+        else if (bind_err && (bind_err_code !== ((bind_expect_err == BAD_UNMAPPED) ? `LMF_FAULT_UNMAPPED : `LMF_FAULT_PARAM)))
+          fail("bind_err_code differs from the model");
       end else if (bind_err) begin
         fail("bind_err without a bind");
       end
@@ -825,6 +845,7 @@ module tb_mmu;
         bind_err_due = 1;
         if (bind_expect_err) begin
           n_bind_err = n_bind_err + 1;
+          if (bind_expect_err == BAD_PARAM) n_bind_param = n_bind_param + 1;
           sl_state[s] = E_ERRRET;
           sl_err_ret[s] = rnd(2);
           if (!cx_kill_req[sl_cx[s]]) cx_kill_req[sl_cx[s]] = 1;
@@ -1196,6 +1217,7 @@ module tb_mmu;
           base2 = 0;
           dst = rnd(HMAX - limbs + 1);
           bad_bind = 0;
+          bad_pidx = 0;
           if (k < 22) begin
             op = OP_LOAD;
             imm = (rnd(4) == 0) ? 1 : 0;
@@ -1221,6 +1243,17 @@ module tb_mmu;
             bad_bind = 1;
             base0 = BAD_HANDLE;
             base1 = 0;
+            // half of them name mapped runs under the wrong prime index instead
+            if (rnd(2) == 0) begin
+              base0 = find_run(cx, c0, logn, 0);
+              base1 = find_run(cx, c1, logn, 0);
+              if ((base0 == NONE) || (base1 == NONE)) begin
+                base0 = BAD_HANDLE;
+                base1 = 0;
+              end else begin
+                bad_pidx = 1;
+              end
+            end
           end else begin
             if (c0 > 0) base0 = find_run(cx, c0, logn, (op == OP_BCONV) ? 1 : 0);
             if (c1 > 0) base1 = find_run(cx, c1, logn, 0);
@@ -1240,6 +1273,7 @@ module tb_mmu;
           if ((op != OP_FREE) && (program_pages(cx) + (cd + cs) * pages_per_limb(logn) > cx_peak[cx]) &&
               (rnd(40) != 0)) begin
             op = OP_FREE;
+            bad_pidx = 0;
             base0 = 0;
             base1 = 0;
             base2 = 0;
@@ -1277,14 +1311,29 @@ module tb_mmu;
           bind_valid_r <= 1'b1;
           bind_tag_r <= s;
           bind_uop_r <= make_uop(cx_id[cx], op, limbs - 1, logn, dst, base0, base1, base2,
-                                 (op == OP_LOAD) ? imm : 0, (op == OP_BCONV) ? 1 : 0);
+                                 (op == OP_LOAD) ? imm : bad_pidx, (op == OP_BCONV) ? 1 : 0);
           // The model binds now. The DUT drops superseded versions during its bind steps, before
           // the handshake, so a model that waited for the handshake would lag it.
-          bind_expect_err = bind_bad(cx, op, limbs, logn, base0, base1, base2, (op == OP_BCONV) ? 1 : 0);
+          bind_expect_err = bind_bad(cx, op, limbs, logn, base0, base1, base2, (op == OP_BCONV) ? 1 : 0, bad_pidx);
           for (j = 0; j < lim_five; j = j + 1) sl_cnt[s*5+j] = 0;
           if (!bind_expect_err) model_bind(s);
         end
       end
+    end
+  end
+
+  // FAULT PROBE MONITOR
+  integer probe_bind_errs = 0;
+  integer probe_faults = 0;
+  integer probe_ctx = NONE;
+  reg [31:0] probe_info = 32'd0;
+
+  always @(posedge clk) begin
+    if (probing && bind_err) probe_bind_errs = probe_bind_errs + 1;
+    if (probing && flt_valid) begin
+      probe_faults = probe_faults + 1;
+      probe_ctx = flt_ctx;
+      probe_info = flt_info;
     end
   end
 
@@ -1300,14 +1349,35 @@ module tb_mmu;
     end
     if (fatal) fail("fatal raised");
     if (flt_valid) fail("control fault reported");
-    $display("tb_mmu: binds %0d (refused %0d), retires %0d (discarded %0d), kills %0d (quota %0d), releases %0d",
-             n_bind, n_bind_err, n_ret, n_discard, n_kill, n_quota_kill, n_jrel);
+
+    // FAULT CONTEXT
+    // A double error forced on the latest word that a source bind reads fails the bind and is
+    // reported against the bind's own context, handle and table, with no fatal error.
+    probing = 1;
+    @(posedge clk);
+    bind_tag_r <= 0;
+    bind_uop_r <= make_uop(cx_id[PROBE_CX], OP_STORE, 0, 10, 0, PROBE_HANDLE, 0, 0, 0, 0);
+    bind_valid_r <= 1'b1;
+    force dut.u_ctl.latest_bad_raw = 1'b1;
+    @(posedge clk);
+    while (!bind_ready) @(posedge clk);
+    bind_valid_r <= 1'b0;
+    release dut.u_ctl.latest_bad_raw;
+    repeat (40) @(posedge clk);
+    if (probe_bind_errs != 1) fail("forced double error did not fail exactly one bind");
+    if (probe_faults != 1) fail("forced double error not reported exactly once");
+    if (probe_ctx != cx_id[PROBE_CX]) fail("fault reported against another context");
+    if (probe_info !== {`LMF_MMU_TBL_LATEST, 16'd0, cx_id[PROBE_CX][`LMF_CTX_W-1:0], PROBE_HANDLE[`LMF_HANDLE_W-1:0]})
+      fail("fault detail does not name the latest word of the handle");
+    if (fatal) fail("fatal raised by a source bind");
+    $display("tb_mmu: binds %0d (refused %0d, %0d of them on a prime index), retires %0d (discarded %0d), kills %0d (quota %0d), releases %0d",
+             n_bind, n_bind_err, n_bind_param, n_ret, n_discard, n_kill, n_quota_kill, n_jrel);
     $display("tb_mmu: translations %0d, allocations %0d, repeats %0d, reissues %0d, bad requests %0d",
              n_xlt, n_alloc, n_repeat, n_reissue, n_bad_xlt);
     $display("tb_mmu: settled refusals %0d", n_final);
     $display("tb_mmu: not fit %0d, fit later %0d, FREE behind a reader %0d, quiet checks %0d, lookups %0d, longest kill %0d",
              n_not_fit, n_fit_after, n_free_behind, n_quiet, n_own, kill_max);
-    if ((n_bind_err == 0) || (n_kill < 3) || (n_jrel < 5) || (n_not_fit == 0) || (n_fit_after == 0) ||
+    if ((n_bind_err == 0) || (n_bind_param == 0) || (n_bind_param == n_bind_err) || (n_kill < 3) || (n_jrel < 5) || (n_not_fit == 0) || (n_fit_after == 0) ||
         (n_free_behind == 0) || (n_quiet < 3) || (n_reissue == 0) || (n_repeat == 0) || (n_discard == 0) ||
         (n_bad_xlt == 0)) begin
       $display("FAIL tb_mmu: a scenario was not reached");

@@ -63,6 +63,7 @@ module sb_bench (
   wire [              TAG_W-1:0] bind_tag;
   wire [              UOP_W-1:0] bind_uop;
   reg                            bind_err;
+  reg  [       `LMF_FAULT_W-1:0] bind_err_code;
   wire                           rsv_req_valid;
   reg                            rsv_req_ready;
   wire [              TAG_W-1:0] rsv_req_tag;
@@ -144,6 +145,7 @@ module sb_bench (
       .bind_tag        (bind_tag),
       .bind_uop        (bind_uop),
       .bind_err        (bind_err),
+      .bind_err_code   (bind_err_code),
       .rsv_req_valid   (rsv_req_valid),
       .rsv_req_ready   (rsv_req_ready),
       .rsv_req_tag     (rsv_req_tag),
@@ -229,6 +231,8 @@ module sb_bench (
   integer s_rsv_asks[0:MAX_SEQ-1];
   integer s_lat[0:MAX_SEQ-1][0:1];  // forced latency per run
   integer s_force[0:MAX_SEQ-1][0:1];  // forced status per run
+  integer s_bind_param[0:MAX_SEQ-1];  // refused at binding as a degree or prime mismatch
+  integer s_bind_code[0:MAX_SEQ-1];  // fault code of a refused binding
   integer s_disp_cycle[0:MAX_SEQ-1];
   integer s_bind_cycle[0:MAX_SEQ-1];
   integer s_issue_cycle[0:MAX_SEQ-1];
@@ -248,7 +252,7 @@ module sb_bench (
   integer bind_head;
   integer bind_tail;
   integer bind_pending_seq;  // bind transfer waiting for its error pulse
-  integer bind_err_next;
+  integer bind_err_next;  // 0 binds, else the fault code of the refusal
 
   // per context
   integer q_seq[0:CTXS-1][0:QUEUE-1];
@@ -490,6 +494,7 @@ module sb_bench (
       s_lat[seq][1] = 0;
       s_force[seq][0] = -1;
       s_force[seq][1] = -1;
+      s_bind_param[seq] = 0;
       s_disp_cycle[seq] = -1;
       s_bind_cycle[seq] = -1;
       s_issue_cycle[seq] = -1;
@@ -625,10 +630,10 @@ module sb_bench (
     integer v;
     begin
       c   = s_ctx[seq];
-      err = 0;
+      err = s_bind_param[seq] ? `LMF_FAULT_PARAM : 0;
       for (k = 0; k < operand_count; k = k + 1) begin
         for (h = s_rd_lo[seq][k]; h < s_rd_lo[seq][k] + s_rd_n[seq][k]; h = h + 1) begin
-          if (shadow[c][h] == 0) err = 1;
+          if (shadow[c][h] == 0) err = `LMF_FAULT_UNMAPPED;
         end
       end
       if (!err) begin
@@ -811,6 +816,7 @@ module sb_bench (
       cpl_status = {(PORTS * 3) {1'b0}};
       bind_ready = 1'b0;
       bind_err = 1'b0;
+      bind_err_code = {`LMF_FAULT_W{1'b0}};
       rsv_req_ready = 1'b0;
       rsv_rsp_valid = 1'b0;
       rsv_rsp_fit = 1'b0;
@@ -911,6 +917,7 @@ module sb_bench (
         s_state[seq] = S_BOUND;
         bind_pending_seq = err ? seq : -1;
         bind_err_next = err;
+        s_bind_code[seq] = err;
       end
     end
   endtask
@@ -923,7 +930,7 @@ module sb_bench (
       s_state[seq] = S_FAILED;
       tag_seq[s_tag[seq]] = -1;
       c_window[c] = c_window[c] - 1;
-      c_flt_expect[c] = c_flt_expect[c] | code_bit(`LMF_FAULT_PARAM);
+      c_flt_expect[c] = c_flt_expect[c] | code_bit(s_bind_code[seq]);
     end
   endtask
 
@@ -1428,7 +1435,8 @@ module sb_bench (
       drive_expander;
 
       // memory manager ports
-      bind_err = bind_err_next[0];
+      bind_err = (bind_err_next != 0);
+      bind_err_code = bind_err_next[`LMF_FAULT_W-1:0];
       bind_err_next = 0;
       bind_ready = exact_timing || (($urandom % 100) < ready_pct);
       rsv_req_ready = exact_timing || (($urandom % 100) < ready_pct);

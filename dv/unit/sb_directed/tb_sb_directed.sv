@@ -374,6 +374,8 @@ module tb_sb_directed;
   endtask
 
   // A STORE of a handle that was never loaded fails its binding.
+  // An unmapped source in context 6 and a degree or prime mismatch in context 7, each with its own
+  // fault code.
   task automatic binding_error;
     begin
       setup("binding_error");
@@ -382,12 +384,22 @@ module tb_sb_directed;
       u_bench.add_op(6, `LMF_OP_STORE, 0, 10, 0, 9, 0, 0, b);
       u_bench.add_op(6, `LMF_OP_LOAD, 0, 10, 2, 0, 0, 0, c);
       u_bench.add_op(6, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, d);
+      u_bench.add_begin(7, 16, job);
+      u_bench.add_op(7, `LMF_OP_LOAD, 0, 10, 1, 0, 0, 0, e);
+      u_bench.add_op(7, `LMF_OP_STORE, 0, 10, 0, 1, 0, 0, f);
+      u_bench.add_op(7, `LMF_OP_LOAD, 0, 10, 2, 0, 0, 0, g);
+      u_bench.add_op(7, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, h);
+      u_bench.s_bind_param[f] = 1;
       go;
       finish_test;
-      check(u_bench.c_last_code[6] == `LMF_FAULT_PARAM, "no parameter fault");
+      check(u_bench.c_last_code[6] == `LMF_FAULT_UNMAPPED, "unmapped source without its own fault code");
+      check(u_bench.c_last_code[7] == `LMF_FAULT_PARAM, "no parameter fault");
       check(u_bench.s_state[b] == 4, "entry not failed at binding");
+      check(u_bench.s_state[f] == 4, "mismatched entry not failed at binding");
       check(u_bench.s_ret_cycle[b] < 0, "failed binding was retired");
-      check(u_bench.c_kills[6] == 1, "context not killed");
+      check(u_bench.s_ret_cycle[f] < 0, "mismatched binding was retired");
+      check(u_bench.c_kills[6] == 1, "context 6 not killed");
+      check(u_bench.c_kills[7] == 1, "context 7 not killed");
     end
   endtask
 
