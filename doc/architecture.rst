@@ -1625,16 +1625,18 @@ Twiddle slots
 ~~~~~~~~~~~~~
 
 Each slot holds up to 192 beats (12 KB) with SECDED, in one ``lmf_ram_sp`` of 192 by 624 bits
-(three ``fakeram7_256x256`` macros). A slot has a tag, a state, a binding count and a set of
-contexts.
+(three ``fakeram7_256x256`` macros). A slot has a tag, a state, a binding count per context and a
+set of contexts.
 
 - The tag is the host address, the length in beats, the prime and the degree. It is live when a
   new request may bind to it.
-- The binding count is the number of responses given for the slot minus the releases received.
+- A context's binding count is the number of responses given to its requests for the slot minus
+  the releases that name it in ``tw_release_ctx``. It is two bits wide, since the NTT unit holds
+  at most two operations. The slot's binding count is the sum over the contexts.
 - The context set holds the contexts bound to the slot that have not been killed. A context is
-  added when its request is answered with the slot. It is removed when it is killed, and the whole
-  set is cleared when the count reaches zero. ``tw_release`` names no context, so a context that
-  releases while another stays bound keeps its place until then.
+  added when its request is answered with the slot. It is removed when it is killed or when a
+  release brings its own count to zero, so a context that releases while another stays bound
+  leaves the set at once.
 
 .. list-table::
    :header-rows: 1
@@ -1763,6 +1765,8 @@ Requests that meet
      - as an error response; the killed context's operation completes ``ST_ABORTED``
    * - release and kill of the same context in one cycle
      - the count drops by one and the context leaves the set
+   * - release by one of two contexts bound to a fill, then a kill of the other
+     - the set is empty at the kill, so the fill is abandoned as for the only bound context
    * - a key load and a table fill of one context when the context is killed
      - the key bursts drain before ``kill_ack``; the fill follows the two rows above
    * - reset
@@ -1803,6 +1807,8 @@ the NTT side of the twiddle service, the scratchpad write port and the translati
    * - kill during a fill with another context bound, and with none
      - completion for the other context; no rise of ``tw_slot_ready`` for the abandoned fill and
        a fetch for the next request
+   * - shared fill released by one context, then the other context killed before its release
+     - no rise of ``tw_slot_ready``, the fill drains, and the next request fetches again
    * - kill with key bursts in flight
      - ``ST_ABORTED``, acknowledge only with no key burst of the context in flight, the other
        context's load clean
@@ -1825,8 +1831,6 @@ Known limits
 
 - A table that no operation holds is fetched again, even within one job. Back-to-back transforms
   share it only through the NTT unit's queued operation.
-- The context set is exact only for kills. After a release from one of two contexts, both stay in
-  the set until the count reaches zero.
 - Timing has not been run.
 
 Dependency scoreboard and issue

@@ -564,6 +564,10 @@ it, filling the slot if its tag does not match.
      - ntt to key
      - 1, 1
      - pulse, the operation that was answered with this slot no longer reads it
+   * - ``tw_release_ctx``
+     - ntt to key
+     - ``CTX_W``
+     - with ``tw_release_valid``, the context of that operation
 
 Ring traffic (``lmf_ctx_top`` and ``lmf_dma_top``). Descriptor fetches, parameter block fetches and
 completion records use the ring slots (AXI IDs ``RING_ID_BASE`` and up) and never a data slot.

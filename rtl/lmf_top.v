@@ -315,6 +315,7 @@ module lmf_top #(
   wire                           tw_rd_uncorr;
   wire                           tw_release_valid;
   wire                           tw_release_slot;
+  wire [         `LMF_CTX_W-1:0] tw_release_ctx;
 
   // =====================================================================
   // FAULTS AND KILL
@@ -817,6 +818,7 @@ module lmf_top #(
       .tw_rd_uncorr     (tw_rd_uncorr),
       .tw_release_valid (tw_release_valid),
       .tw_release_slot  (tw_release_slot),
+      .tw_release_ctx   (tw_release_ctx),
       .reg_wr_valid     (reg_wr_valid),
       .reg_rd_valid     (reg_rd_valid),
       .reg_addr         (reg_addr),
@@ -966,6 +968,7 @@ module lmf_top #(
       .tw_rd_uncorr    (tw_rd_uncorr),
       .tw_release_valid(tw_release_valid),
       .tw_release_slot (tw_release_slot),
+      .tw_release_ctx  (tw_release_ctx),
       .kill_valid      (kill_valid),
       .kill_ctx        (kill_ctx),
       .kill_ack        (kill_ack_units[`LMF_REL_KU_NTT])

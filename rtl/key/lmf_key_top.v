@@ -57,6 +57,7 @@ module lmf_key_top #(
     output wire                       tw_rd_uncorr,
     input  wire                       tw_release_valid,
     input  wire                       tw_release_slot,
+    input  wire [     `LMF_CTX_W-1:0] tw_release_ctx,
 
     // register bus
     input  wire                        reg_wr_valid,
@@ -394,6 +395,7 @@ module lmf_key_top #(
       .tw_rd_uncorr    (tw_rd_uncorr),
       .tw_release_valid(tw_release_valid),
       .tw_release_slot (tw_release_slot),
+      .tw_release_ctx  (tw_release_ctx),
       .fill_valid      (fill_valid),
       .fill_fire       (fill_fire),
       .fill_slot       (fill_slot),

@@ -23,6 +23,7 @@ module lmf_key_twid (
     output wire                       tw_rd_uncorr,
     input  wire                       tw_release_valid,
     input  wire                       tw_release_slot,
+    input  wire [     `LMF_CTX_W-1:0] tw_release_ctx,
     // fill bursts
     output wire                       fill_valid,
     input  wire                       fill_fire,
@@ -109,14 +110,13 @@ module lmf_key_twid (
   reg [SLOTS-1:0] detach;
   reg [2:0] binds_next[0:SLOTS-1];
   reg [`LMF_CTXS-1:0] users_next[0:SLOTS-1];
+  reg [`LMF_CTXS-1:0] held_next[0:SLOTS-1];  // contexts with a binding left
   wire [CODE_BEAT_W-1:0] ram_rdata[0:SLOTS-1];
   wire [CODE_BEAT_W-1:0] rd_code;
   wire [`LMF_AXI_DATA_W-1:0] rd_data;
   wire [15:0] rd_double;
 
   integer slot;
-
-  assign tw_req_ready = rst_n && !req_valid_reg;
 
   // MATCH AND CHOICE
   // A request binds to a slot whose tag matches and is still live, also while its fill is under
@@ -156,7 +156,7 @@ module lmf_key_twid (
       if (start_fill && answer_slot == slot[0]) users_next[slot] = {`LMF_CTXS{1'b0}};
       if (attach[slot] && !killed_req) users_next[slot][req_ctx_reg] = 1'b1;
       if (kill_valid) users_next[slot][kill_ctx] = 1'b0;
-      if (binds_next[slot] == 3'd0) users_next[slot] = {`LMF_CTXS{1'b0}};
+      users_next[slot] = users_next[slot] & held_next[slot];
     end
   end
 
@@ -277,6 +277,33 @@ module lmf_key_twid (
     end
   end
 
+  // BINDINGS PER CONTEXT
+  // Each context keeps its own count on a slot, so a release drops exactly the releasing context
+  // from the set once its last binding is gone, while another context stays bound.
+  reg     [2*`LMF_CTXS-1:0] ctx_binds_reg [0:SLOTS-1];  // two bits per context
+  reg     [2*`LMF_CTXS-1:0] ctx_binds_next[0:SLOTS-1];
+  integer                   owner;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      ctx_binds_next[slot] = ctx_binds_reg[slot];
+      if (decide && (answer_slot == slot[0]))
+        ctx_binds_next[slot][2*req_ctx_reg+:2] = ctx_binds_next[slot][2*req_ctx_reg+:2] + 2'd1;
+      if (tw_release_valid && (tw_release_slot == slot[0]))
+        ctx_binds_next[slot][2*tw_release_ctx+:2] = ctx_binds_next[slot][2*tw_release_ctx+:2] - 2'd1;
+      for (owner = 0; owner < `LMF_CTXS; owner = owner + 1) begin
+        held_next[slot][owner] = (ctx_binds_next[slot][2*owner+:2] != 2'd0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (!rst_n) ctx_binds_reg[slot] <= {2 * `LMF_CTXS{1'b0}};
+      else ctx_binds_reg[slot] <= ctx_binds_next[slot];
+    end
+  end
+
   always @(posedge clk) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (start_fill && answer_slot == slot[0]) begin
@@ -348,6 +375,7 @@ module lmf_key_twid (
     if (rd_pend_reg) rd_data_reg <= rd_data;
   end
 
+  assign tw_req_ready = rst_n && !req_valid_reg;
   assign tw_rd_data = rd_data_reg;
   assign tw_rd_uncorr = rd_uncorr_reg;
   assign tw_rsp_valid = rsp_valid_reg;

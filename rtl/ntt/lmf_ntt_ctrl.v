@@ -30,6 +30,7 @@ module lmf_ntt_ctrl #(
     input  wire [            1:0] tw_slot_err,
     output wire                   tw_release_valid,
     output wire                   tw_release_slot,
+    output wire [ `LMF_CTX_W-1:0] tw_release_ctx,
 
     // context kill
     input  wire                  kill_valid,
@@ -87,7 +88,6 @@ module lmf_ntt_ctrl #(
   reg     [        SLOTS-1:0] tw_got_reg;
   reg     [        SLOTS-1:0] tw_slot_reg;
   reg                         head_reg;  // older slot when both are valid
-
   // REQUEST AND RESPONSE ORDER
   reg                         req_valid_reg;
   reg                         req_owner_reg;
@@ -369,6 +369,8 @@ module lmf_ntt_ctrl #(
   end
 
   // COMPLETION, RELEASE, ISSUE READY, KILL ACK
+  reg [`LMF_CTX_W-1:0] release_ctx_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_valid_reg <= 1'b0;
@@ -376,6 +378,7 @@ module lmf_ntt_ctrl #(
       cpl_status_reg <= `LMF_ST_CLEAN;
       release_valid_reg <= 1'b0;
       release_slot_reg <= 1'b0;
+      release_ctx_reg <= {`LMF_CTX_W{1'b0}};
       iss_ready_reg <= 1'b0;
       kill_ack_reg <= 1'b0;
     end else begin
@@ -385,6 +388,7 @@ module lmf_ntt_ctrl #(
         cpl_tag_reg <= tag_reg[done_slot];
         cpl_status_reg <= done_status;
         release_slot_reg <= tw_slot_reg[done_slot];
+        release_ctx_reg <= ctx_reg[done_slot];
       end
       iss_ready_reg <= !(&valid_next);
       kill_ack_reg  <= kill_valid && !(holds_killed[0] || holds_killed[1]);
@@ -405,6 +409,7 @@ module lmf_ntt_ctrl #(
   assign tw_req_logn = logn_reg[req_owner_reg];
   assign tw_release_valid = release_valid_reg;
   assign tw_release_slot = release_slot_reg;
+  assign tw_release_ctx = release_ctx_reg;
   assign kill_ack = kill_ack_reg;
 
   assign rd_start = rd_start_reg;

@@ -70,6 +70,7 @@ module lmf_ntt_top #(
     input  wire                       tw_rd_uncorr,
     output wire                       tw_release_valid,
     output wire                       tw_release_slot,
+    output wire [     `LMF_CTX_W-1:0] tw_release_ctx,
 
     // context kill
     input  wire                  kill_valid,
@@ -194,6 +195,7 @@ module lmf_ntt_top #(
       .tw_slot_err     (tw_slot_err),
       .tw_release_valid(tw_release_valid),
       .tw_release_slot (tw_release_slot),
+      .tw_release_ctx  (tw_release_ctx),
       .kill_valid      (kill_valid),
       .kill_ctx        (kill_ctx),
       .kill_ack        (kill_ack),

@@ -81,6 +81,7 @@ module tb_key;
   wire                                    tw_rd_uncorr;
   reg                                     tw_release_valid = 1'b0;
   reg                                     tw_release_slot = 1'b0;
+  reg  [                  `LMF_CTX_W-1:0] tw_release_ctx = '0;
   reg                                     reg_wr_valid = 1'b0;
   reg  [                            15:0] reg_addr = '0;
   reg  [                            31:0] reg_wdata = '0;
@@ -153,6 +154,7 @@ module tb_key;
       .tw_rd_uncorr     (tw_rd_uncorr),
       .tw_release_valid (tw_release_valid),
       .tw_release_slot  (tw_release_slot),
+      .tw_release_ctx   (tw_release_ctx),
       .reg_wr_valid     (reg_wr_valid),
       .reg_rd_valid     (1'b0),
       .reg_addr         (reg_addr),
@@ -548,10 +550,11 @@ module tb_key;
     slot = tw_rsp_slot;
   endtask
 
-  task automatic tw_release(input integer slot);
+  task automatic tw_release(input integer slot, input integer ctx);
     @(posedge clk);
     tw_release_valid <= 1'b1;
     tw_release_slot  <= slot[0];
+    tw_release_ctx   <= 4'(ctx);
     @(posedge clk);
     tw_release_valid <= 1'b0;
   endtask
@@ -601,7 +604,7 @@ module tb_key;
     watch_ctx = ctx;
     issued_after_kill = 0;
     // the NTT unit aborts the context's operation and releases its slot
-    if (release_slot >= 0) tw_release(release_slot);
+    if (release_slot >= 0) tw_release(release_slot, ctx);
     start = cycle;
     while (!kill_ack && cycle - start < 50000) @(posedge clk);
     if (!kill_ack) fail("kill never acknowledged");
@@ -714,8 +717,8 @@ module tb_key;
     if (!tw_slot_ready[slot_b]) fail("hit on a ready slot is not ready");
     wait_cycles(20);
     if (table_bursts != bursts_before) fail("a tag hit fetched the table again");
-    tw_release(slot_a);
-    tw_release(slot_b);
+    tw_release(slot_a, 1);
+    tw_release(slot_b, 2);
     wait_cycles(4);
     tw_request(3, table_addr(0, 3), 160, 32'd12289, 16, slot_a);
     tw_wait(slot_a, failed);
@@ -734,9 +737,9 @@ module tb_key;
     tw_wait(slot_b, failed);
     tw_check(slot_b, table_addr(1, 0), 192, uncorr_seen);
     if (table_bursts - bursts_before != 12) fail("shared fill fetched more than once");
-    tw_release(slot_b);
-    tw_release(slot_b);
-    tw_release(slot_a);
+    tw_release(slot_b, 4);
+    tw_release(slot_b, 5);
+    tw_release(slot_a, 3);
     u_key.set_latency(5, 150);
 
     // ---- table rewritten at the same address with a new prime: tag miss, new contents
@@ -751,8 +754,8 @@ module tb_key;
     tw_wait(slot_b, failed);
     if (table_bursts == bursts_before) fail("new prime was not fetched");
     tw_check(slot_b, table_addr(2, 0), 128, uncorr_seen);
-    tw_release(slot_a);
-    tw_release(slot_b);
+    tw_release(slot_a, 6);
+    tw_release(slot_b, 7);
 
     // ---- TW_INVAL on a bound slot: the next request for the same tag fetches again
     fill_table(table_addr(3, 0), 96);
@@ -766,8 +769,8 @@ module tb_key;
     if (table_bursts == bursts_before) fail("request after TW_INVAL was not fetched");
     tw_check(slot_a, table_addr(3, 0), 96, uncorr_seen);
     tw_check(slot_b, table_addr(3, 0), 96, uncorr_seen);
-    tw_release(slot_a);
-    tw_release(slot_b);
+    tw_release(slot_a, 8);
+    tw_release(slot_b, 9);
 
     // ---- TW_INVAL during a fill: the fill completes for its binding, then the tag is gone
     u_key.set_latency(250, 250);
@@ -782,8 +785,8 @@ module tb_key;
     tw_request(11, table_addr(4, 0), 192, 32'd7681, 12, slot_b);
     if (slot_b == slot_a) fail("tag filled across TW_INVAL is still valid");
     tw_wait(slot_b, failed);
-    tw_release(slot_a);
-    tw_release(slot_b);
+    tw_release(slot_a, 10);
+    tw_release(slot_b, 11);
 
     // ---- kill of one context while its fill is in flight and another context is bound
     fill_table(table_addr(5, 1), 192);
@@ -794,7 +797,29 @@ module tb_key;
     tw_wait(slot_b, failed);
     if (failed) fail("fill bound to a live context failed after the kill");
     tw_check(slot_b, table_addr(5, 1), 192, uncorr_seen);
-    tw_release(slot_b);
+    tw_release(slot_b, 4);
+
+    // ---- shared fill released by one context, then the other killed: the fill is abandoned
+    u_key.set_latency(250, 250);
+    fill_table(table_addr(5, 2), 192);
+    tw_request(6, table_addr(5, 2), 192, 32'd769, 11, slot_a);
+    tw_request(7, table_addr(5, 2), 192, 32'd769, 11, slot_b);
+    if (slot_a != slot_b) fail("second context not bound to the shared fill");
+    tw_release(slot_a, 6);
+    bursts_before = ready_rises;
+    kill(7, -1);
+    wait_cycles(800);
+    if (ready_rises != bursts_before) fail("fill kept for a context that had released it");
+    tw_release(slot_b, 7);
+    wait_cycles(400);
+    if (!key_idle) fail("abandoned shared fill still in flight");
+    bursts_before = table_bursts;
+    tw_request(8, table_addr(5, 2), 192, 32'd769, 11, slot_c);
+    tw_wait(slot_c, failed);
+    if (table_bursts == bursts_before) fail("abandoned shared fill left its tag valid");
+    tw_check(slot_c, table_addr(5, 2), 192, uncorr_seen);
+    tw_release(slot_c, 8);
+    u_key.set_latency(5, 150);
 
     // ---- kill with no other binding: the fill drains and is discarded
     fill_table(table_addr(6, 0), 192);
@@ -810,7 +835,7 @@ module tb_key;
     tw_wait(slot_b, failed);
     if (table_bursts == bursts_before) fail("discarded fill left its tag valid");
     tw_check(slot_b, table_addr(6, 0), 192, uncorr_seen);
-    tw_release(slot_b);
+    tw_release(slot_b, 6);
 
     // ---- kill with key bursts in flight
     make_op(12, 7, 3, 12, 1, `LMF_ST_ABORTED);
@@ -832,8 +857,8 @@ module tb_key;
     tw_wait(slot_a, failed);
     if (!failed || !tw_slot_err[slot_b] || slot_a != slot_b)
       fail("shared fill error not seen by both");
-    tw_release(slot_a);
-    tw_release(slot_b);
+    tw_release(slot_a, 9);
+    tw_release(slot_b, 10);
     wait_cycles(400);
     u_key.clear_errors();
     tw_request(11, table_addr(7, 0), 192, 32'd12289, 16, slot_a);
@@ -852,8 +877,8 @@ module tb_key;
     if (table_bursts == bursts_before) fail("invalidated table not fetched again");
     tw_check(slot_b, table_addr(7, 0), 192, uncorr_seen);
     if (uncorr_seen) fail("refetched table still uncorrectable");
-    tw_release(slot_a);
-    tw_release(slot_b);
+    tw_release(slot_a, 11);
+    tw_release(slot_b, 12);
 
     // ---- uncorrectable key buffer word: the load completes ST_RESIDUE and writes nothing more
     u_key.set_latency(100, 100);
@@ -899,7 +924,7 @@ module tb_key;
     tw_request(2, table_addr(8, 0), 192, 32'd5, 13, slot_a);
     tw_wait(slot_a, failed);
     tw_check(slot_a, table_addr(8, 0), 192, uncorr_seen);
-    tw_release(slot_a);
+    tw_release(slot_a, 2);
     wait_idle();
 
     if (u_key.memory.protocol_errors != 0) fail("key store model saw protocol errors");
