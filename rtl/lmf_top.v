@@ -9,13 +9,6 @@ module lmf_top #(
     input wire clk,
     input wire rst_n,
 
-`ifdef LMF_FAULT_INJECT
-    input wire                     mau_fault_en,
-    input wire [$clog2(LANES)-1:0] mau_fault_lane,
-    input wire                     mau_fault_unit,
-    input wire [             15:0] mau_fault_select,
-`endif
-
     // AXI4-Lite register slave
     input  wire                        s_axil_awvalid,
     output wire                        s_axil_awready,
@@ -848,12 +841,6 @@ module lmf_top #(
   ) u_mau (
       .clk              (clk),
       .rst_n            (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en         (mau_fault_en),
-      .fault_lane       (mau_fault_lane),
-      .fault_unit       (mau_fault_unit),
-      .fault_select     (mau_fault_select),
-`endif
       .iss_valid        (mau_iss_valid),
       .iss_ready        (mau_iss_ready),
       .iss_uop          (mau_iss_uop),

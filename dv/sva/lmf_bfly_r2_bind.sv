@@ -4,11 +4,6 @@ bind lmf_bfly_r2 lmf_bfly_r2_chk #(
 ) u_lmf_bfly_r2_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-`ifdef LMF_FAULT_INJECT
-    .fault_en (fault_en),
-`else
-    .fault_en (1'b0),
-`endif
     .in_valid (in_valid),
     .in_q     (in_q),
     .in_meta  (in_meta),

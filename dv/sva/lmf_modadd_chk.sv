@@ -5,7 +5,6 @@ module lmf_modadd_chk #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  fault_en,
     input logic                  in_valid,
     input logic [          31:0] in_q,
     input logic [META_WIDTH-1:0] in_meta,
@@ -17,6 +16,8 @@ module lmf_modadd_chk #(
 );
 
   int unsigned quiet_cycles;
+  int unsigned upsets;  // raised by testbench upsets
+  int unsigned upsets_seen;
   logic armed;
 
   // INPUT DELAY LINES
@@ -36,11 +37,12 @@ module lmf_modadd_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || fault_en) quiet_cycles <= 0;
+    upsets_seen <= upsets;
+    if (!rst_n || upsets != upsets_seen) quiet_cycles <= 0;
     else if (quiet_cycles <= LATENCY) quiet_cycles <= quiet_cycles + 1;
   end
 
-  assign armed = (quiet_cycles > LATENCY);
+  assign armed = (quiet_cycles > LATENCY) && (upsets == upsets_seen);
 
   // LATENCY AND META
   a_stages :

@@ -5,7 +5,6 @@ module lmf_modmul_lane_chk #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  fault_en,
     input logic                  in_valid,
     input logic [          31:0] in_q,
     input logic [META_WIDTH-1:0] in_meta,
@@ -17,8 +16,11 @@ module lmf_modmul_lane_chk #(
 );
 
   // Properties that follow a word through the pipeline wait for a full pipeline of clean cycles
-  // after reset and after each injected fault.
+  // after reset and after each upset. A testbench that flips a register of this unit increments
+  // upsets in the same time step.
   int unsigned quiet_cycles;
+  int unsigned upsets;  // raised by testbench upsets
+  int unsigned upsets_seen;
   logic armed;
 
   // INPUT DELAY LINES
@@ -38,11 +40,12 @@ module lmf_modmul_lane_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || fault_en) quiet_cycles <= 0;
+    upsets_seen <= upsets;
+    if (!rst_n || upsets != upsets_seen) quiet_cycles <= 0;
     else if (quiet_cycles <= LATENCY) quiet_cycles <= quiet_cycles + 1;
   end
 
-  assign armed = (quiet_cycles > LATENCY);
+  assign armed = (quiet_cycles > LATENCY) && (upsets == upsets_seen);
 
   // LATENCY AND META
   a_latency :

@@ -8,19 +8,13 @@ module lmf_bfly_r2 #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
-`ifdef LMF_FAULT_INJECT
-    input  wire                   fault_en,
-    input  wire [            2:0] fault_unit,
-    input  wire [           15:0] fault_select,
-    output wire [           15:0] fault_count,
-`endif
     input  wire                   in_valid,
-    input  wire                   in_mode,       // 0 forward, 1 inverse
+    input  wire                   in_mode,    // 0 forward, 1 inverse
     input  wire [`LMF_WORD_W-1:0] in_a,
     input  wire [ `LMF_RES_W-1:0] in_a_res,
     input  wire [`LMF_WORD_W-1:0] in_b,
     input  wire [ `LMF_RES_W-1:0] in_b_res,
-    input  wire [`LMF_WORD_W-1:0] in_w,          // Montgomery form, w * 2^32 mod q
+    input  wire [`LMF_WORD_W-1:0] in_w,       // Montgomery form, w * 2^32 mod q
     input  wire [ `LMF_RES_W-1:0] in_w_res,
     input  wire [`LMF_WORD_W-1:0] in_q,
     input  wire [`LMF_WORD_W-1:0] in_qinv,
@@ -53,22 +47,6 @@ module lmf_bfly_r2 #(
 
   localparam [WORD_WIDTH-1:0] ZERO_WORD = {WORD_WIDTH{1'b0}};
   localparam [RES_WIDTH-1:0] ZERO_RES = {RES_WIDTH{1'b0}};
-
-  // INPUT REGISTER FAULT LAYOUT
-  localparam FLIP_IN_VALID = 0;
-  localparam FLIP_IN_SHADOW = FLIP_IN_VALID + 1;
-  localparam FLIP_IN_PARITY = FLIP_IN_SHADOW + 1;
-  localparam FLIP_IN_MODE = FLIP_IN_PARITY + 1;
-  localparam FLIP_IN_A = FLIP_IN_MODE + 1;
-  localparam FLIP_IN_A_RES = FLIP_IN_A + WORD_WIDTH;
-  localparam FLIP_IN_B = FLIP_IN_A_RES + RES_WIDTH;
-  localparam FLIP_IN_B_RES = FLIP_IN_B + WORD_WIDTH;
-  localparam FLIP_IN_W = FLIP_IN_B_RES + RES_WIDTH;
-  localparam FLIP_IN_W_RES = FLIP_IN_W + WORD_WIDTH;
-  localparam FLIP_IN_Q = FLIP_IN_W_RES + RES_WIDTH;
-  localparam FLIP_IN_QINV = FLIP_IN_Q + WORD_WIDTH;
-  localparam FLIP_IN_META = FLIP_IN_QINV + WORD_WIDTH;
-  localparam INPUT_FAULT_BITS = FLIP_IN_META + META_WIDTH;
 
   wire                          valid_input;
   wire                          mode_input;
@@ -120,72 +98,49 @@ module lmf_bfly_r2 #(
   wire                          sub_second_err;
   wire                          err_second;
 
-  // FAULT INJECTION
-`ifdef LMF_FAULT_INJECT
-  localparam UNIT_ADD_FIRST = 3'd0;
-  localparam UNIT_SUB_FIRST = 3'd1;
-  localparam UNIT_MUL = 3'd2;
-  localparam UNIT_ADD_SECOND = 3'd3;
-  localparam UNIT_SUB_SECOND = 3'd4;
-  localparam UNIT_INPUT = 3'd5;
-
-  wire [15:0] unit_fault_count[0:UNIT_INPUT];
-
-  assign unit_fault_count[UNIT_INPUT] = (INPUT_STAGES == 1) ? INPUT_FAULT_BITS[15:0] : 16'd0;
-  assign fault_count = (fault_unit <= UNIT_INPUT) ? unit_fault_count[fault_unit] : 16'd0;
-`endif
-
   // INPUT REGISTER
   // The data words are checked against their residues in the first stage, but nothing covers the
   // mode, q, qinv or meta fields, so one parity bit over them crosses the register with them.
   generate
     if (INPUT_STAGES == 1) begin : g_input
-      reg                         valid_reg;
-      reg                         shadow_reg;  // second copy of valid
-      reg                         parity_reg;
-      reg                         mode_reg;
-      reg  [      WORD_WIDTH-1:0] a_reg;
-      reg  [       RES_WIDTH-1:0] a_res_reg;
-      reg  [      WORD_WIDTH-1:0] b_reg;
-      reg  [       RES_WIDTH-1:0] b_res_reg;
-      reg  [      WORD_WIDTH-1:0] w_reg;
-      reg  [       RES_WIDTH-1:0] w_res_reg;
-      reg  [      WORD_WIDTH-1:0] q_reg;
-      reg  [      WORD_WIDTH-1:0] qinv_reg;
-      reg  [      META_WIDTH-1:0] meta_reg;
+      reg                   valid_reg;
+      reg                   shadow_reg;  // second copy of valid
+      reg                   parity_reg;
+      reg                   mode_reg;
+      reg  [WORD_WIDTH-1:0] a_reg;
+      reg  [ RES_WIDTH-1:0] a_res_reg;
+      reg  [WORD_WIDTH-1:0] b_reg;
+      reg  [ RES_WIDTH-1:0] b_res_reg;
+      reg  [WORD_WIDTH-1:0] w_reg;
+      reg  [ RES_WIDTH-1:0] w_res_reg;
+      reg  [WORD_WIDTH-1:0] q_reg;
+      reg  [WORD_WIDTH-1:0] qinv_reg;
+      reg  [META_WIDTH-1:0] meta_reg;
 
-      wire [INPUT_FAULT_BITS-1:0] flip;
-      wire                        input_err;
-
-`ifdef LMF_FAULT_INJECT
-      assign flip = (fault_en && fault_unit == UNIT_INPUT) ?
-          ({{(INPUT_FAULT_BITS - 1) {1'b0}}, 1'b1} << fault_select) : {INPUT_FAULT_BITS{1'b0}};
-`else
-      assign flip = {INPUT_FAULT_BITS{1'b0}};
-`endif
+      wire                  input_err;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           valid_reg  <= 1'b0;
           shadow_reg <= 1'b0;
         end else begin
-          valid_reg  <= in_valid ^ flip[FLIP_IN_VALID];
-          shadow_reg <= in_valid ^ flip[FLIP_IN_SHADOW];
+          valid_reg  <= in_valid;
+          shadow_reg <= in_valid;
         end
       end
 
       always @(posedge clk) begin
-        parity_reg <= (^{in_mode, in_q, in_qinv, in_meta}) ^ flip[FLIP_IN_PARITY];
-        mode_reg <= in_mode ^ flip[FLIP_IN_MODE];
-        a_reg <= in_a ^ flip[FLIP_IN_A+:WORD_WIDTH];
-        a_res_reg <= in_a_res ^ flip[FLIP_IN_A_RES+:RES_WIDTH];
-        b_reg <= in_b ^ flip[FLIP_IN_B+:WORD_WIDTH];
-        b_res_reg <= in_b_res ^ flip[FLIP_IN_B_RES+:RES_WIDTH];
-        w_reg <= in_w ^ flip[FLIP_IN_W+:WORD_WIDTH];
-        w_res_reg <= in_w_res ^ flip[FLIP_IN_W_RES+:RES_WIDTH];
-        q_reg <= in_q ^ flip[FLIP_IN_Q+:WORD_WIDTH];
-        qinv_reg <= in_qinv ^ flip[FLIP_IN_QINV+:WORD_WIDTH];
-        meta_reg <= in_meta ^ flip[FLIP_IN_META+:META_WIDTH];
+        parity_reg <= (^{in_mode, in_q, in_qinv, in_meta});
+        mode_reg <= in_mode;
+        a_reg <= in_a;
+        a_res_reg <= in_a_res;
+        b_reg <= in_b;
+        b_res_reg <= in_b_res;
+        w_reg <= in_w;
+        w_res_reg <= in_w_res;
+        q_reg <= in_q;
+        qinv_reg <= in_qinv;
+        meta_reg <= in_meta;
       end
 
       assign input_err = (valid_reg ^ shadow_reg)
@@ -225,11 +180,6 @@ module lmf_bfly_r2 #(
   ) u_add_first (
       .clk           (clk),
       .rst_n         (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en      (fault_en && fault_unit == UNIT_ADD_FIRST),
-      .fault_select  (fault_select),
-      .fault_count   (unit_fault_count[UNIT_ADD_FIRST]),
-`endif
       .in_valid      (valid_input),
       .in_a          (a_input),
       .in_a_res      (a_res_input),
@@ -250,11 +200,6 @@ module lmf_bfly_r2 #(
   ) u_sub_first (
       .clk           (clk),
       .rst_n         (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en      (fault_en && fault_unit == UNIT_SUB_FIRST),
-      .fault_select  (fault_select),
-      .fault_count   (unit_fault_count[UNIT_SUB_FIRST]),
-`endif
       .in_valid      (valid_input),
       .in_a          (inverse_first ? a_input : b_input),
       .in_a_res      (inverse_first ? a_res_input : b_res_input),
@@ -279,11 +224,6 @@ module lmf_bfly_r2 #(
   ) u_mul (
       .clk(clk),
       .rst_n(rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en(fault_en && fault_unit == UNIT_MUL),
-      .fault_select(fault_select),
-      .fault_count(unit_fault_count[UNIT_MUL]),
-`endif
       .in_valid(add_first_valid || sub_first_valid),
       .in_a(sub_first_result),
       .in_a_res(sub_first_result_res),
@@ -318,11 +258,6 @@ module lmf_bfly_r2 #(
   ) u_add_second (
       .clk           (clk),
       .rst_n         (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en      (fault_en && fault_unit == UNIT_ADD_SECOND),
-      .fault_select  (fault_select),
-      .fault_count   (unit_fault_count[UNIT_ADD_SECOND]),
-`endif
       .in_valid      (mul_valid),
       .in_a          (other_mul),
       .in_a_res      (other_res_mul),
@@ -343,11 +278,6 @@ module lmf_bfly_r2 #(
   ) u_sub_second (
       .clk           (clk),
       .rst_n         (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en      (fault_en && fault_unit == UNIT_SUB_SECOND),
-      .fault_select  (fault_select),
-      .fault_count   (unit_fault_count[UNIT_SUB_SECOND]),
-`endif
       .in_valid      (mul_valid),
       .in_a          (inverse_second ? mul_p : other_mul),
       .in_a_res      (inverse_second ? mul_p_res : other_res_mul),

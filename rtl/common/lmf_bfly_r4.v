@@ -7,14 +7,8 @@ module lmf_bfly_r4 #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
-`ifdef LMF_FAULT_INJECT
-    input  wire                   fault_en,
-    input  wire [            4:0] fault_unit,    // radix-2 instance and unit within it
-    input  wire [           15:0] fault_select,
-    output wire [           15:0] fault_count,
-`endif
     input  wire                   in_valid,
-    input  wire                   in_mode,       // 0 forward, 1 inverse
+    input  wire                   in_mode,     // 0 forward, 1 inverse
     input  wire [`LMF_WORD_W-1:0] in_x0,
     input  wire [ `LMF_RES_W-1:0] in_x0_res,
     input  wire [`LMF_WORD_W-1:0] in_x1,
@@ -23,7 +17,7 @@ module lmf_bfly_r4 #(
     input  wire [ `LMF_RES_W-1:0] in_x2_res,
     input  wire [`LMF_WORD_W-1:0] in_x3,
     input  wire [ `LMF_RES_W-1:0] in_x3_res,
-    input  wire [`LMF_WORD_W-1:0] in_t0,         // Montgomery form
+    input  wire [`LMF_WORD_W-1:0] in_t0,       // Montgomery form
     input  wire [ `LMF_RES_W-1:0] in_t0_res,
     input  wire [`LMF_WORD_W-1:0] in_t1,
     input  wire [ `LMF_RES_W-1:0] in_t1_res,
@@ -109,19 +103,6 @@ module lmf_bfly_r4 #(
   wire                           first_a_err_carried;
   wire                           inverse_second;
 
-  // FAULT INJECTION
-`ifdef LMF_FAULT_INJECT
-  localparam R2_FIRST_A = 2'd0;
-  localparam R2_FIRST_B = 2'd1;
-  localparam R2_SECOND_A = 2'd2;
-  localparam R2_SECOND_B = 2'd3;
-
-  wire [15:0] r2_fault_count[0:R2_SECOND_B];
-  wire [1:0] fault_r2 = fault_unit[4:3];
-
-  assign fault_count = r2_fault_count[fault_r2];
-`endif
-
   // FIRST LAYER
   // In both modes the second layer takes the two X outputs as one pair and the two Y outputs as
   // the other, so the mode only swaps x1 with x2 here and z1 with z2 at the end. The first layer
@@ -135,12 +116,6 @@ module lmf_bfly_r4 #(
   ) u_first_a (
       .clk(clk),
       .rst_n(rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en(fault_en && fault_r2 == R2_FIRST_A),
-      .fault_unit(fault_unit[2:0]),
-      .fault_select(fault_select),
-      .fault_count(r2_fault_count[R2_FIRST_A]),
-`endif
       .in_valid(in_valid),
       .in_mode(in_mode),
       .in_a(in_x0),
@@ -173,32 +148,26 @@ module lmf_bfly_r4 #(
       .ADD_STAGES  (ADD_STAGES),
       .META_WIDTH  (FIRST_B_META_WIDTH)
   ) u_first_b (
-      .clk         (clk),
-      .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en    (fault_en && fault_r2 == R2_FIRST_B),
-      .fault_unit  (fault_unit[2:0]),
-      .fault_select(fault_select),
-      .fault_count (r2_fault_count[R2_FIRST_B]),
-`endif
-      .in_valid    (in_valid),
-      .in_mode     (in_mode),
-      .in_a        (inverse_first ? in_x2 : in_x1),
-      .in_a_res    (inverse_first ? in_x2_res : in_x1_res),
-      .in_b        (in_x3),
-      .in_b_res    (in_x3_res),
-      .in_w        (inverse_first ? in_t2 : in_t0),
-      .in_w_res    (inverse_first ? in_t2_res : in_t0_res),
-      .in_q        (in_q),
-      .in_qinv     (in_qinv),
-      .in_meta     ({inverse_first ? in_t0 : in_t2, inverse_first ? in_t0_res : in_t2_res}),
-      .out_valid   (first_b_valid),
-      .out_x       (first_b_x),
-      .out_x_res   (first_b_x_res),
-      .out_y       (first_b_y),
-      .out_y_res   (first_b_y_res),
-      .out_meta    (first_b_meta),
-      .out_err     (first_b_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_mode  (in_mode),
+      .in_a     (inverse_first ? in_x2 : in_x1),
+      .in_a_res (inverse_first ? in_x2_res : in_x1_res),
+      .in_b     (in_x3),
+      .in_b_res (in_x3_res),
+      .in_w     (inverse_first ? in_t2 : in_t0),
+      .in_w_res (inverse_first ? in_t2_res : in_t0_res),
+      .in_q     (in_q),
+      .in_qinv  (in_qinv),
+      .in_meta  ({inverse_first ? in_t0 : in_t2, inverse_first ? in_t0_res : in_t2_res}),
+      .out_valid(first_b_valid),
+      .out_x    (first_b_x),
+      .out_x_res(first_b_x_res),
+      .out_y    (first_b_y),
+      .out_y_res(first_b_y_res),
+      .out_meta (first_b_meta),
+      .out_err  (first_b_err)
   );
 
   assign {mode_first, q_first, qinv_first, twiddle_a_first, twiddle_a_res_first, meta_first} =
@@ -211,64 +180,52 @@ module lmf_bfly_r4 #(
       .ADD_STAGES(ADD_STAGES),
       .META_WIDTH(SECOND_A_META_WIDTH)
   ) u_second_a (
-      .clk         (clk),
-      .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en    (fault_en && fault_r2 == R2_SECOND_A),
-      .fault_unit  (fault_unit[2:0]),
-      .fault_select(fault_select),
-      .fault_count (r2_fault_count[R2_SECOND_A]),
-`endif
-      .in_valid    (second_valid_in),
-      .in_mode     (mode_first),
-      .in_a        (first_a_x),
-      .in_a_res    (first_a_x_res),
-      .in_b        (first_b_x),
-      .in_b_res    (first_b_x_res),
-      .in_w        (twiddle_a_first),
-      .in_w_res    (twiddle_a_res_first),
-      .in_q        (q_first),
-      .in_qinv     (qinv_first),
-      .in_meta     ({mode_first, first_a_err, meta_first}),
-      .out_valid   (second_a_valid),
-      .out_x       (second_a_x),
-      .out_x_res   (second_a_x_res),
-      .out_y       (second_a_y),
-      .out_y_res   (second_a_y_res),
-      .out_meta    (second_a_meta),
-      .out_err     (second_a_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (second_valid_in),
+      .in_mode  (mode_first),
+      .in_a     (first_a_x),
+      .in_a_res (first_a_x_res),
+      .in_b     (first_b_x),
+      .in_b_res (first_b_x_res),
+      .in_w     (twiddle_a_first),
+      .in_w_res (twiddle_a_res_first),
+      .in_q     (q_first),
+      .in_qinv  (qinv_first),
+      .in_meta  ({mode_first, first_a_err, meta_first}),
+      .out_valid(second_a_valid),
+      .out_x    (second_a_x),
+      .out_x_res(second_a_x_res),
+      .out_y    (second_a_y),
+      .out_y_res(second_a_y_res),
+      .out_meta (second_a_meta),
+      .out_err  (second_a_err)
   );
 
   lmf_bfly_r2 #(
       .ADD_STAGES(ADD_STAGES),
       .META_WIDTH(1)
   ) u_second_b (
-      .clk         (clk),
-      .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en    (fault_en && fault_r2 == R2_SECOND_B),
-      .fault_unit  (fault_unit[2:0]),
-      .fault_select(fault_select),
-      .fault_count (r2_fault_count[R2_SECOND_B]),
-`endif
-      .in_valid    (second_valid_in),
-      .in_mode     (mode_first),
-      .in_a        (first_a_y),
-      .in_a_res    (first_a_y_res),
-      .in_b        (first_b_y),
-      .in_b_res    (first_b_y_res),
-      .in_w        (twiddle_b_first),
-      .in_w_res    (twiddle_b_res_first),
-      .in_q        (q_first),
-      .in_qinv     (qinv_first),
-      .in_meta     (first_b_err),
-      .out_valid   (second_b_valid),
-      .out_x       (second_b_x),
-      .out_x_res   (second_b_x_res),
-      .out_y       (second_b_y),
-      .out_y_res   (second_b_y_res),
-      .out_meta    (second_b_meta),
-      .out_err     (second_b_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (second_valid_in),
+      .in_mode  (mode_first),
+      .in_a     (first_a_y),
+      .in_a_res (first_a_y_res),
+      .in_b     (first_b_y),
+      .in_b_res (first_b_y_res),
+      .in_w     (twiddle_b_first),
+      .in_w_res (twiddle_b_res_first),
+      .in_q     (q_first),
+      .in_qinv  (qinv_first),
+      .in_meta  (first_b_err),
+      .out_valid(second_b_valid),
+      .out_x    (second_b_x),
+      .out_x_res(second_b_x_res),
+      .out_y    (second_b_y),
+      .out_y_res(second_b_y_res),
+      .out_meta (second_b_meta),
+      .out_err  (second_b_err)
   );
 
   assign {mode_second, first_a_err_carried, out_meta} = second_a_meta;

@@ -7,11 +7,6 @@ module lmf_modadd #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
-`ifdef LMF_FAULT_INJECT
-    input  wire                   fault_en,
-    input  wire [           15:0] fault_select,
-    output wire [           15:0] fault_count,
-`endif
     input  wire                   in_valid,
     input  wire [`LMF_WORD_W-1:0] in_a,
     input  wire [ `LMF_RES_W-1:0] in_a_res,
@@ -33,21 +28,6 @@ module lmf_modadd #(
   localparam SUM_WIDTH = WORD_WIDTH + 1;
   localparam LATENCY = STAGES;
 
-  // FAULT INJECTION LAYOUT
-  localparam FLIP_SELECT = 0;
-  localparam FLIP_MID_RESULT = FLIP_SELECT + 1;
-  localparam FLIP_MID_PRED = FLIP_MID_RESULT + SUM_WIDTH;
-  localparam FLIP_MID_Q = FLIP_MID_PRED + RES_WIDTH;
-  localparam MID_BITS = (STAGES == 2) ? SUM_WIDTH + RES_WIDTH + WORD_WIDTH : 0;
-  localparam FLIP_RESULT = FLIP_MID_RESULT + MID_BITS;
-  localparam FLIP_RESULT_RES = FLIP_RESULT + WORD_WIDTH;
-  localparam FLIP_ERR = FLIP_RESULT_RES + RES_WIDTH;
-  localparam FLIP_META = FLIP_ERR + 1;
-  localparam FLIP_PARITY = FLIP_META + LATENCY * META_WIDTH;
-  localparam FLIP_VALID = FLIP_PARITY + LATENCY;
-  localparam FLIP_SHADOW = FLIP_VALID + LATENCY;
-  localparam FAULT_BITS = FLIP_SHADOW + LATENCY;
-
   reg     [WORD_WIDTH-1:0] result_reg;
   reg     [ RES_WIDTH-1:0] result_res_reg;
   reg                      err_reg;
@@ -56,7 +36,6 @@ module lmf_modadd #(
   reg     [     LATENCY:1] valid_reg;
   reg     [     LATENCY:1] shadow_reg;  // second copy of the valid chain
 
-  wire    [FAULT_BITS-1:0] flip;
   wire    [ SUM_WIDTH-1:0] sum;
   wire    [   SUM_WIDTH:0] sum_minus_q;
   wire                     select;
@@ -74,20 +53,10 @@ module lmf_modadd #(
 
   integer                  stage;
 
-  // FAULT INJECTION
-  // Every register input below is XORed with its slice of flip. Outside the fault-injection test
-  // flip is constant zero and synthesis removes the XORs.
-`ifdef LMF_FAULT_INJECT
-  assign flip = fault_en ? ({{(FAULT_BITS - 1) {1'b0}}, 1'b1} << fault_select) : {FAULT_BITS{1'b0}};
-  assign fault_count = FAULT_BITS[15:0];
-`else
-  assign flip = {FAULT_BITS{1'b0}};
-`endif
-
   // SUM AND CORRECTION
   assign sum = {1'b0, in_a} + {1'b0, in_b};
   assign sum_minus_q = {2'b00, in_a} + {2'b00, in_b} - {2'b00, in_q};
-  assign select = !sum_minus_q[SUM_WIDTH] ^ flip[FLIP_SELECT];
+  assign select = !sum_minus_q[SUM_WIDTH];
   assign result_next = select ? sum_minus_q[SUM_WIDTH-1:0] : sum;
 
   // PREDICTED RESIDUE
@@ -122,9 +91,9 @@ module lmf_modadd #(
       reg [WORD_WIDTH-1:0] q_mid_reg;
 
       always @(posedge clk) begin
-        result_mid_reg <= result_next ^ flip[FLIP_MID_RESULT+:SUM_WIDTH];
-        pred_res_mid_reg <= pred_res_next ^ flip[FLIP_MID_PRED+:RES_WIDTH];
-        q_mid_reg <= in_q ^ flip[FLIP_MID_Q+:WORD_WIDTH];
+        result_mid_reg <= result_next;
+        pred_res_mid_reg <= pred_res_next;
+        q_mid_reg <= in_q;
       end
 
       assign check_result = result_mid_reg;
@@ -151,18 +120,18 @@ module lmf_modadd #(
 
   // OUTPUT REGISTERS
   always @(posedge clk) begin
-    result_reg <= check_result[WORD_WIDTH-1:0] ^ flip[FLIP_RESULT+:WORD_WIDTH];
-    result_res_reg <= check_result_res ^ flip[FLIP_RESULT_RES+:RES_WIDTH];
-    err_reg <= err_next ^ flip[FLIP_ERR];
+    result_reg <= check_result[WORD_WIDTH-1:0];
+    result_res_reg <= check_result_res;
+    err_reg <= err_next;
   end
 
   // META AND PARITY
   always @(posedge clk) begin
-    meta_reg[1]   <= in_meta ^ flip[FLIP_META+:META_WIDTH];
-    parity_reg[1] <= (^in_meta) ^ flip[FLIP_PARITY];
+    meta_reg[1]   <= in_meta;
+    parity_reg[1] <= (^in_meta);
     for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
-      meta_reg[stage]   <= meta_reg[stage-1] ^ flip[FLIP_META+(stage-1)*META_WIDTH+:META_WIDTH];
-      parity_reg[stage] <= parity_reg[stage-1] ^ flip[FLIP_PARITY+stage-1];
+      meta_reg[stage]   <= meta_reg[stage-1];
+      parity_reg[stage] <= parity_reg[stage-1];
     end
   end
 
@@ -172,11 +141,11 @@ module lmf_modadd #(
       valid_reg  <= {LATENCY{1'b0}};
       shadow_reg <= {LATENCY{1'b0}};
     end else begin
-      valid_reg[1]  <= in_valid ^ flip[FLIP_VALID];
-      shadow_reg[1] <= in_valid ^ flip[FLIP_SHADOW];
+      valid_reg[1]  <= in_valid;
+      shadow_reg[1] <= in_valid;
       for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
-        valid_reg[stage]  <= valid_reg[stage-1] ^ flip[FLIP_VALID+stage-1];
-        shadow_reg[stage] <= shadow_reg[stage-1] ^ flip[FLIP_SHADOW+stage-1];
+        valid_reg[stage]  <= valid_reg[stage-1];
+        shadow_reg[stage] <= shadow_reg[stage-1];
       end
     end
   end

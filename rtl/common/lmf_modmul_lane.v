@@ -6,11 +6,6 @@ module lmf_modmul_lane #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
-`ifdef LMF_FAULT_INJECT
-    input  wire                   fault_en,
-    input  wire [           15:0] fault_select,
-    output wire [           15:0] fault_count,
-`endif
     input  wire                   in_valid,
     input  wire [`LMF_WORD_W-1:0] in_a,
     input  wire [ `LMF_RES_W-1:0] in_a_res,
@@ -51,37 +46,6 @@ module lmf_modmul_lane #(
   // 2^32 = 16 (mod 127), and 16 times a 7-bit residue is a 4-bit rotation.
   localparam R_ROTATE = WORD_WIDTH % RES_WIDTH;
 
-  // FAULT INJECTION LAYOUT
-  localparam FLIP_A = 0;
-  localparam FLIP_A_RES = FLIP_A + WORD_WIDTH;
-  localparam FLIP_B = FLIP_A_RES + RES_WIDTH;
-  localparam FLIP_B_RES = FLIP_B + WORD_WIDTH;
-  localparam FLIP_Q = FLIP_B_RES + RES_WIDTH;
-  localparam FLIP_Q_RES = FLIP_Q + Q_LAST * WORD_WIDTH;
-  localparam FLIP_QINV = FLIP_Q_RES + Q_LAST * RES_WIDTH;
-  localparam FLIP_AB_PART = FLIP_QINV + QINV_LAST * WORD_WIDTH;
-  localparam FLIP_RES_AB = FLIP_AB_PART + PARTS * WORD_WIDTH;
-  localparam FLIP_T = FLIP_RES_AB + (RES_AB_LAST - RES_AB_FIRST + 1) * RES_WIDTH;
-  localparam FLIP_M_LOW = FLIP_T + (T_LAST - T_FIRST + 1) * PRODUCT_WIDTH;
-  localparam FLIP_M_CROSS = FLIP_M_LOW + WORD_WIDTH;
-  localparam FLIP_M = FLIP_M_CROSS + 2 * HALF_WIDTH;
-  localparam FLIP_MQ_PART = FLIP_M + WORD_WIDTH;
-  localparam FLIP_PARTIAL = FLIP_MQ_PART + PARTS * WORD_WIDTH;
-  localparam FLIP_RES_MQ = FLIP_PARTIAL + SUM_WIDTH;
-  localparam FLIP_U = FLIP_RES_MQ + RES_WIDTH;
-  localparam FLIP_RES_SUM = FLIP_U + U_WIDTH;
-  localparam FLIP_SELECT = FLIP_RES_SUM + RES_WIDTH;
-  localparam FLIP_RESULT = FLIP_SELECT + 1;
-  localparam FLIP_PRED = FLIP_RESULT + RESULT_WIDTH;
-  localparam FLIP_P = FLIP_PRED + RES_WIDTH;
-  localparam FLIP_P_RES = FLIP_P + WORD_WIDTH;
-  localparam FLIP_ERR = FLIP_P_RES + RES_WIDTH;
-  localparam FLIP_META = FLIP_ERR + MUL_LATENCY - ERR_FIRST + 1;
-  localparam FLIP_PARITY = FLIP_META + MUL_LATENCY * META_WIDTH;
-  localparam FLIP_VALID = FLIP_PARITY + MUL_LATENCY;
-  localparam FLIP_SHADOW = FLIP_VALID + MUL_LATENCY;
-  localparam FAULT_BITS = FLIP_SHADOW + MUL_LATENCY;
-
   // PIPELINE REGISTERS
   reg [WORD_WIDTH-1:0] a_reg;
   reg [RES_WIDTH-1:0] a_res_reg;
@@ -111,7 +75,6 @@ module lmf_modmul_lane #(
   reg [MUL_LATENCY:1] valid_reg;
   reg [MUL_LATENCY:1] shadow_reg;  // second copy of the valid chain
 
-  wire [FAULT_BITS-1:0] flip;
   wire [RES_WIDTH-1:0] in_q_res;
   wire [RES_WIDTH-1:0] a_check_res;
   wire [RES_WIDTH-1:0] b_check_res;
@@ -150,16 +113,6 @@ module lmf_modmul_lane #(
 
   integer stage;
   genvar part;
-
-  // FAULT INJECTION
-  // Every register input below is XORed with its slice of flip. Outside the fault-injection test
-  // flip is constant zero and synthesis removes the XORs.
-`ifdef LMF_FAULT_INJECT
-  assign flip = fault_en ? ({{(FAULT_BITS - 1) {1'b0}}, 1'b1} << fault_select) : {FAULT_BITS{1'b0}};
-  assign fault_count = FAULT_BITS[15:0];
-`else
-  assign flip = {FAULT_BITS{1'b0}};
-`endif
 
   // PARTIAL PRODUCT PLACEMENT
   function [PRODUCT_WIDTH-1:0] combine_parts;
@@ -294,7 +247,7 @@ module lmf_modmul_lane #(
   assign identity_mismatch = (u_res_scaled != res_sum_reg);
 
   assign u_minus_q = {1'b0, u_reg} - {2'b00, q_reg[SUBTRACT_STAGE]};
-  assign select = !u_minus_q[U_WIDTH] ^ flip[FLIP_SELECT];
+  assign select = !u_minus_q[U_WIDTH];
   assign result_next = select ? u_minus_q[RESULT_WIDTH-1:0] : u_reg;
 
   lmf_res127 #(
@@ -329,76 +282,74 @@ module lmf_modmul_lane #(
 
   // DATA REGISTERS
   always @(posedge clk) begin
-    a_reg <= in_a ^ flip[FLIP_A+:WORD_WIDTH];
-    a_res_reg <= in_a_res ^ flip[FLIP_A_RES+:RES_WIDTH];
-    b_reg <= in_b ^ flip[FLIP_B+:WORD_WIDTH];
-    b_res_reg <= in_b_res ^ flip[FLIP_B_RES+:RES_WIDTH];
-    q_reg[1] <= in_q ^ flip[FLIP_Q+:WORD_WIDTH];
-    q_res_reg[1] <= in_q_res ^ flip[FLIP_Q_RES+:RES_WIDTH];
-    qinv_reg[1] <= in_qinv ^ flip[FLIP_QINV+:WORD_WIDTH];
+    a_reg <= in_a;
+    a_res_reg <= in_a_res;
+    b_reg <= in_b;
+    b_res_reg <= in_b_res;
+    q_reg[1] <= in_q;
+    q_res_reg[1] <= in_q_res;
+    qinv_reg[1] <= in_qinv;
     for (stage = 2; stage <= Q_LAST; stage = stage + 1) begin
-      q_reg[stage] <= q_reg[stage-1] ^ flip[FLIP_Q+(stage-1)*WORD_WIDTH+:WORD_WIDTH];
-      q_res_reg[stage] <= q_res_reg[stage-1] ^ flip[FLIP_Q_RES+(stage-1)*RES_WIDTH+:RES_WIDTH];
+      q_reg[stage] <= q_reg[stage-1];
+      q_res_reg[stage] <= q_res_reg[stage-1];
     end
     for (stage = 2; stage <= QINV_LAST; stage = stage + 1) begin
-      qinv_reg[stage] <= qinv_reg[stage-1] ^ flip[FLIP_QINV+(stage-1)*WORD_WIDTH+:WORD_WIDTH];
+      qinv_reg[stage] <= qinv_reg[stage-1];
     end
 
     for (stage = 0; stage < PARTS; stage = stage + 1) begin
-      ab_part_reg[stage] <= ab_part_next[stage] ^ flip[FLIP_AB_PART+stage*WORD_WIDTH+:WORD_WIDTH];
+      ab_part_reg[stage] <= ab_part_next[stage];
     end
-    res_ab_reg[RES_AB_FIRST] <= res_ab_next ^ flip[FLIP_RES_AB+:RES_WIDTH];
+    res_ab_reg[RES_AB_FIRST] <= res_ab_next;
     for (stage = RES_AB_FIRST + 1; stage <= RES_AB_LAST; stage = stage + 1) begin
-      res_ab_reg[stage] <= res_ab_reg[stage-1]
-          ^ flip[FLIP_RES_AB+(stage-RES_AB_FIRST)*RES_WIDTH+:RES_WIDTH];
+      res_ab_reg[stage] <= res_ab_reg[stage-1];
     end
 
-    t_reg[T_FIRST] <= t_next ^ flip[FLIP_T+:PRODUCT_WIDTH];
+    t_reg[T_FIRST] <= t_next;
     for (stage = T_FIRST + 1; stage <= T_LAST; stage = stage + 1) begin
-      t_reg[stage] <= t_reg[stage-1] ^ flip[FLIP_T+(stage-T_FIRST)*PRODUCT_WIDTH+:PRODUCT_WIDTH];
+      t_reg[stage] <= t_reg[stage-1];
     end
 
-    m_low_reg <= m_low_next ^ flip[FLIP_M_LOW+:WORD_WIDTH];
-    m_cross_reg[0] <= m_cross_next[0] ^ flip[FLIP_M_CROSS+:HALF_WIDTH];
-    m_cross_reg[1] <= m_cross_next[1] ^ flip[FLIP_M_CROSS+HALF_WIDTH+:HALF_WIDTH];
-    m_reg <= m_next ^ flip[FLIP_M+:WORD_WIDTH];
+    m_low_reg <= m_low_next;
+    m_cross_reg[0] <= m_cross_next[0];
+    m_cross_reg[1] <= m_cross_next[1];
+    m_reg <= m_next;
 
     for (stage = 0; stage < PARTS; stage = stage + 1) begin
-      mq_part_reg[stage] <= mq_part_next[stage] ^ flip[FLIP_MQ_PART+stage*WORD_WIDTH+:WORD_WIDTH];
+      mq_part_reg[stage] <= mq_part_next[stage];
     end
-    partial_sum_reg <= partial_sum_next ^ flip[FLIP_PARTIAL+:SUM_WIDTH];
-    res_mq_reg <= res_mq_next ^ flip[FLIP_RES_MQ+:RES_WIDTH];
+    partial_sum_reg <= partial_sum_next;
+    res_mq_reg <= res_mq_next;
 
-    u_reg <= reduction_sum[SUM_WIDTH-1:WORD_WIDTH] ^ flip[FLIP_U+:U_WIDTH];
-    res_sum_reg <= res_sum_next ^ flip[FLIP_RES_SUM+:RES_WIDTH];
+    u_reg <= reduction_sum[SUM_WIDTH-1:WORD_WIDTH];
+    res_sum_reg <= res_sum_next;
 
-    result_reg <= result_next ^ flip[FLIP_RESULT+:RESULT_WIDTH];
-    pred_res_reg <= pred_res_next ^ flip[FLIP_PRED+:RES_WIDTH];
+    result_reg <= result_next;
+    pred_res_reg <= pred_res_next;
 
-    p_reg <= result_reg[WORD_WIDTH-1:0] ^ flip[FLIP_P+:WORD_WIDTH];
-    p_res_reg <= result_res ^ flip[FLIP_P_RES+:RES_WIDTH];
+    p_reg <= result_reg[WORD_WIDTH-1:0];
+    p_res_reg <= result_res;
   end
 
   // ERROR CHAIN
   always @(posedge clk) begin
-    err_reg[2] <= operand_mismatch ^ flip[FLIP_ERR];
-    err_reg[3] <= err_reg[2] ^ flip[FLIP_ERR+1];
-    err_reg[4] <= err_reg[3] ^ flip[FLIP_ERR+2];
-    err_reg[5] <= err_reg[4] ^ flip[FLIP_ERR+3];
-    err_reg[6] <= err_reg[5] ^ flip[FLIP_ERR+4];
-    err_reg[7] <= (err_reg[6] || low_nonzero) ^ flip[FLIP_ERR+5];
-    err_reg[8] <= (err_reg[7] || identity_mismatch) ^ flip[FLIP_ERR+6];
-    err_reg[9] <= (err_reg[8] || result_mismatch || range_error || modulus_mismatch)
-        ^ flip[FLIP_ERR+7];
+    err_reg[2] <= operand_mismatch;
+    err_reg[3] <= err_reg[2];
+    err_reg[4] <= err_reg[3];
+    err_reg[5] <= err_reg[4];
+    err_reg[6] <= err_reg[5];
+    err_reg[7] <= (err_reg[6] || low_nonzero);
+    err_reg[8] <= (err_reg[7] || identity_mismatch);
+    err_reg[9] <= (err_reg[8] || result_mismatch || range_error || modulus_mismatch);
   end
 
   // META AND PARITY
   always @(posedge clk) begin
-    meta_reg[1]   <= in_meta ^ flip[FLIP_META+:META_WIDTH];
-    parity_reg[1] <= (^in_meta) ^ flip[FLIP_PARITY];
+    meta_reg[1]   <= in_meta;
+    parity_reg[1] <= (^in_meta);
     for (stage = 2; stage <= MUL_LATENCY; stage = stage + 1) begin
-      meta_reg[stage]   <= meta_reg[stage-1] ^ flip[FLIP_META+(stage-1)*META_WIDTH+:META_WIDTH];
-      parity_reg[stage] <= parity_reg[stage-1] ^ flip[FLIP_PARITY+stage-1];
+      meta_reg[stage]   <= meta_reg[stage-1];
+      parity_reg[stage] <= parity_reg[stage-1];
     end
   end
 
@@ -408,8 +359,8 @@ module lmf_modmul_lane #(
       valid_reg  <= {MUL_LATENCY{1'b0}};
       shadow_reg <= {MUL_LATENCY{1'b0}};
     end else begin
-      valid_reg  <= {valid_reg[MUL_LATENCY-1:1], in_valid} ^ flip[FLIP_VALID+:MUL_LATENCY];
-      shadow_reg <= {shadow_reg[MUL_LATENCY-1:1], in_valid} ^ flip[FLIP_SHADOW+:MUL_LATENCY];
+      valid_reg  <= {valid_reg[MUL_LATENCY-1:1], in_valid};
+      shadow_reg <= {shadow_reg[MUL_LATENCY-1:1], in_valid};
     end
   end
 

@@ -2,13 +2,8 @@
 `include "lmf_defs.vh"
 
 module lmf_mau_lane (
-    input wire        clk,
-    input wire        rst_n,
-`ifdef LMF_FAULT_INJECT
-    input wire        fault_en,
-    input wire        fault_unit,   // 0 multiplier, 1 adder
-    input wire [15:0] fault_select,
-`endif
+    input wire clk,
+    input wire rst_n,
 
     input wire                   in_valid,
     input wire [`LMF_LANE_W-1:0] in_a,            // {poison, residue, word}
@@ -126,26 +121,21 @@ module lmf_mau_lane (
   lmf_modmul_lane #(
       .META_WIDTH(META_W)
   ) u_mul (
-      .clk         (clk),
-      .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en    (fault_en && !fault_unit),
-      .fault_select(fault_select),
-      .fault_count (),
-`endif
-      .in_valid    (in_valid),
-      .in_a        (mul_a),
-      .in_a_res    (mul_a_res),
-      .in_b        (mul_b),
-      .in_b_res    (mul_b_res),
-      .in_q        (in_q),
-      .in_qinv     (in_qinv),
-      .in_meta     (mul_meta),
-      .out_valid   (mul_valid),
-      .out_p       (product),
-      .out_p_res   (product_res),
-      .out_meta    (mul_meta_out),
-      .out_err     (mul_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_a     (mul_a),
+      .in_a_res (mul_a_res),
+      .in_b     (mul_b),
+      .in_b_res (mul_b_res),
+      .in_q     (in_q),
+      .in_qinv  (in_qinv),
+      .in_meta  (mul_meta),
+      .out_valid(mul_valid),
+      .out_p    (product),
+      .out_p_res(product_res),
+      .out_meta (mul_meta_out),
+      .out_err  (mul_err)
   );
 
   // ADD
@@ -155,11 +145,6 @@ module lmf_mau_lane (
   ) u_add (
       .clk           (clk),
       .rst_n         (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en      (fault_en && fault_unit),
-      .fault_select  (fault_select),
-      .fault_count   (),
-`endif
       .in_valid      (mul_valid),
       .in_a          (product),
       .in_a_res      (product_res),

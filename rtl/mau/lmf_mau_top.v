@@ -4,14 +4,8 @@
 module lmf_mau_top #(
     parameter LANES = 256
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-`ifdef LMF_FAULT_INJECT
-    input wire                     fault_en,
-    input wire [$clog2(LANES)-1:0] fault_lane,
-    input wire                     fault_unit,
-    input wire [             15:0] fault_select,
-`endif
+    input wire clk,
+    input wire rst_n,
 
     // issue and completion
     input  wire                     iss_valid,
@@ -420,15 +414,6 @@ module lmf_mau_top #(
   assign take[2] = (fire && slot_use_c[fire_slot]) || drop[2];
 
   // LANES
-`ifdef LMF_FAULT_INJECT
-  wire [LANES-1:0] lane_fault;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_fault
-      assign lane_fault[lane] = fault_en && (fault_lane == lane);
-    end
-  endgenerate
-`endif
-
   wire [WORD_W-1:0] add_q = slot_q[row_slot_reg[LANE_LATENCY-2]*WORD_W+:WORD_W];
 
   generate
@@ -436,11 +421,6 @@ module lmf_mau_top #(
       lmf_mau_lane u_lane (
           .clk           (clk),
           .rst_n         (rst_n),
-`ifdef LMF_FAULT_INJECT
-          .fault_en      (lane_fault[lane]),
-          .fault_unit    (fault_unit),
-          .fault_select  (fault_select),
-`endif
           .in_valid      (fire),
           .in_a          (head_data[(0*LANES+lane)*LANE_W+:LANE_W]),
           .in_b          (head_data[(1*LANES+lane)*LANE_W+:LANE_W]),

@@ -5,11 +5,6 @@
 module lmf_ntt_bfly (
     input  wire                     clk,
     input  wire                     rst_n,
-`ifdef LMF_FAULT_INJECT
-    input  wire                     fault_en,
-    input  wire [              2:0] fault_unit,
-    input  wire [             15:0] fault_select,
-`endif
     input  wire                     in_valid,
     input  wire                     in_inverse,
     input  wire [  `LMF_LANE_W-1:0] in_a,
@@ -36,41 +31,31 @@ module lmf_ntt_bfly (
   // A poisoned input poisons both results, whichever direction.
   assign poison = in_a[`LMF_LANE_W-1] || in_b[`LMF_LANE_W-1];
 
-`ifdef LMF_FAULT_INJECT
-  wire [15:0] fault_count;
-`endif
-
   lmf_bfly_r2 #(
       .INPUT_STAGES(1),
       .ADD_STAGES  (2),
       .META_WIDTH  (1)
   ) u_bfly (
-      .clk         (clk),
-      .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en    (fault_en),
-      .fault_unit  (fault_unit),
-      .fault_select(fault_select),
-      .fault_count (fault_count),
-`endif
-      .in_valid    (in_valid),
-      .in_mode     (in_inverse ? `LMF_MODE_INVERSE : `LMF_MODE_FORWARD),
-      .in_a        (in_a[WORD_W-1:0]),
-      .in_a_res    (in_a[WORD_W+:RES_W]),
-      .in_b        (in_b[WORD_W-1:0]),
-      .in_b_res    (in_b[WORD_W+:RES_W]),
-      .in_w        (in_w[WORD_W-1:0]),
-      .in_w_res    (in_w[WORD_W+:RES_W]),
-      .in_q        (in_q),
-      .in_qinv     (in_qinv),
-      .in_meta     (poison),
-      .out_valid   (bfly_unused_valid),
-      .out_x       (x),
-      .out_x_res   (x_res),
-      .out_y       (y),
-      .out_y_res   (y_res),
-      .out_meta    (out_poison),
-      .out_err     (out_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_mode  (in_inverse ? `LMF_MODE_INVERSE : `LMF_MODE_FORWARD),
+      .in_a     (in_a[WORD_W-1:0]),
+      .in_a_res (in_a[WORD_W+:RES_W]),
+      .in_b     (in_b[WORD_W-1:0]),
+      .in_b_res (in_b[WORD_W+:RES_W]),
+      .in_w     (in_w[WORD_W-1:0]),
+      .in_w_res (in_w[WORD_W+:RES_W]),
+      .in_q     (in_q),
+      .in_qinv  (in_qinv),
+      .in_meta  (poison),
+      .out_valid(bfly_unused_valid),
+      .out_x    (x),
+      .out_x_res(x_res),
+      .out_y    (y),
+      .out_y_res(y_res),
+      .out_meta (out_poison),
+      .out_err  (out_err)
   );
 
   assign out_x = {out_poison, x_res, x};

@@ -104,18 +104,6 @@ module lmf_ntt_core #(
       .out_data (second_out_data)
   );
 
-`ifdef LMF_FAULT_INJECT
-  wire [UNITS-1:0] first_fault_enable;
-  wire [UNITS-1:0] second_fault_enable;
-  wire [      2:0] fault_unit;
-  wire [     15:0] fault_select;
-
-  assign first_fault_enable = {UNITS{1'b0}};
-  assign second_fault_enable = {UNITS{1'b0}};
-  assign fault_unit = 3'd0;
-  assign fault_select = 16'd0;
-`endif
-
   // BUTTERFLIES
   generate
     for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
@@ -162,43 +150,33 @@ module lmf_ntt_core #(
       assign second_w = chain ? tw_late[unit*TW_W+:TW_W] : tw_second[unit*TW_W+:TW_W];
 
       lmf_ntt_bfly u_first (
-          .clk         (clk),
-          .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-          .fault_en    (first_fault_enable[unit]),
-          .fault_unit  (fault_unit),
-          .fault_select(fault_select),
-`endif
-          .in_valid    (lc_valid),
-          .in_inverse  (lc_inverse),
-          .in_a        (first_a),
-          .in_b        (first_b),
-          .in_w        (tw_first[unit*TW_W+:TW_W]),
-          .in_q        (first_q),
-          .in_qinv     (first_qinv),
-          .out_x       (fx),
-          .out_y       (fy),
-          .out_err     (first_err[unit])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (lc_valid),
+          .in_inverse(lc_inverse),
+          .in_a      (first_a),
+          .in_b      (first_b),
+          .in_w      (tw_first[unit*TW_W+:TW_W]),
+          .in_q      (first_q),
+          .in_qinv   (first_qinv),
+          .out_x     (fx),
+          .out_y     (fy),
+          .out_err   (first_err[unit])
       );
 
       lmf_ntt_bfly u_second (
-          .clk         (clk),
-          .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-          .fault_en    (second_fault_enable[unit]),
-          .fault_unit  (fault_unit),
-          .fault_select(fault_select),
-`endif
-          .in_valid    (second_in_valid),
-          .in_inverse  (second_inverse),
-          .in_a        (second_a),
-          .in_b        (second_b),
-          .in_w        (second_w),
-          .in_q        (second_q),
-          .in_qinv     (second_qinv),
-          .out_x       (sx),
-          .out_y       (sy),
-          .out_err     (second_err[unit])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (second_in_valid),
+          .in_inverse(second_inverse),
+          .in_a      (second_a),
+          .in_b      (second_b),
+          .in_w      (second_w),
+          .in_q      (second_q),
+          .in_qinv   (second_qinv),
+          .out_x     (sx),
+          .out_y     (sy),
+          .out_err   (second_err[unit])
       );
 
       assign first_x[unit*LANE_W+:LANE_W]  = fx;

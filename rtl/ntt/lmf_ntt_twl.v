@@ -400,38 +400,24 @@ module lmf_ntt_twl #(
   assign p1_res = word_res[{data_info[2:0], 1'b1}*RES_W+:RES_W];
   assign mul_in_valid = data_current && (data_kind == K_ROW);
 
-`ifdef LMF_FAULT_INJECT
-  wire        fault_enable;
-  wire [15:0] fault_select;
-  wire [15:0] fault_count;
-
-  assign fault_enable = 1'b0;
-  assign fault_select = 16'd0;
-`endif
-
   lmf_modmul_lane #(
       .META_WIDTH(META_W)
   ) u_iota_mul (
-      .clk         (clk),
-      .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en    (fault_enable),
-      .fault_select(fault_select),
-      .fault_count (fault_count),
-`endif
-      .in_valid    (mul_in_valid),
-      .in_a        (p1_word),
-      .in_a_res    (p1_res),
-      .in_b        (iota_reg[WORD_W-1:0]),
-      .in_b_res    (iota_reg[TW_W-1:WORD_W]),
-      .in_q        (rd_q),
-      .in_qinv     (rd_qinv),
-      .in_meta     ({epoch_reg, op_reg, p1_res, p1_word, p0_res, p0_word}),
-      .out_valid   (mul_out_valid),
-      .out_p       (mul_p),
-      .out_p_res   (mul_p_res),
-      .out_meta    (mul_meta),
-      .out_err     (mul_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mul_in_valid),
+      .in_a     (p1_word),
+      .in_a_res (p1_res),
+      .in_b     (iota_reg[WORD_W-1:0]),
+      .in_b_res (iota_reg[TW_W-1:WORD_W]),
+      .in_q     (rd_q),
+      .in_qinv  (rd_qinv),
+      .in_meta  ({epoch_reg, op_reg, p1_res, p1_word, p0_res, p0_word}),
+      .out_valid(mul_out_valid),
+      .out_p    (mul_p),
+      .out_p_res(mul_p_res),
+      .out_meta (mul_meta),
+      .out_err  (mul_err)
   );
 
   assign mul_current = mul_out_valid && (mul_meta[META_W-1] == epoch_reg) && !flush;

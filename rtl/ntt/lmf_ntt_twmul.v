@@ -112,14 +112,6 @@ module lmf_ntt_twmul #(
       .residue(cnst_res)
   );
 
-`ifdef LMF_FAULT_INJECT
-  wire [MULS-1:0] fault_enable;
-  wire [    15:0] fault_select;
-
-  assign fault_enable = {MULS{1'b0}};
-  assign fault_select = 16'd0;
-`endif
-
   // MULTIPLIERS
   // Radix-4 uses the first three eighths of the multipliers (t0, t1, t2 of each radix-4
   // butterfly), radix-2 uses all of them for t0, and the scaling pass multiplies data instead.
@@ -158,26 +150,21 @@ module lmf_ntt_twmul #(
       lmf_modmul_lane #(
           .META_WIDTH(1)
       ) u_mul (
-          .clk         (clk),
-          .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-          .fault_en    (fault_enable[mul]),
-          .fault_select(fault_select),
-          .fault_count (),
-`endif
-          .in_valid    (active),
-          .in_a        (operand_a[WORD_W-1:0]),
-          .in_a_res    (operand_a[TW_W-1:WORD_W]),
-          .in_b        (operand_b[WORD_W-1:0]),
-          .in_b_res    (operand_b[TW_W-1:WORD_W]),
-          .in_q        (mc_q),
-          .in_qinv     (mc_qinv),
-          .in_meta     (poison),
-          .out_valid   (mul_unused_valid[mul]),
-          .out_p       (product),
-          .out_p_res   (product_res),
-          .out_meta    (mul_poison[mul]),
-          .out_err     (mul_err[mul])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (active),
+          .in_a     (operand_a[WORD_W-1:0]),
+          .in_a_res (operand_a[TW_W-1:WORD_W]),
+          .in_b     (operand_b[WORD_W-1:0]),
+          .in_b_res (operand_b[TW_W-1:WORD_W]),
+          .in_q     (mc_q),
+          .in_qinv  (mc_qinv),
+          .in_meta  (poison),
+          .out_valid(mul_unused_valid[mul]),
+          .out_p    (product),
+          .out_p_res(product_res),
+          .out_meta (mul_poison[mul]),
+          .out_err  (mul_err[mul])
       );
 
       assign mul_p[mul*WORD_W+:WORD_W]   = product;

@@ -5,14 +5,8 @@
 module lmf_perm_comb #(
     parameter LANES = 256
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-`ifdef LMF_FAULT_INJECT
-    input wire                     fault_en,
-    input wire [$clog2(LANES)-1:0] fault_lane,
-    input wire                     fault_unit,
-    input wire [             15:0] fault_select,
-`endif
+    input wire clk,
+    input wire rst_n,
 
     // operation
     input wire                   op_coef,
@@ -109,16 +103,6 @@ module lmf_perm_comb #(
       wire [SECOND_META_W-1:0] second_meta;
       wire second_err;
 
-`ifdef LMF_FAULT_INJECT
-      localparam [LANE_LOG-1:0] LANE_INDEX = lane;
-      wire lane_fault = fault_en && (fault_lane == LANE_INDEX);
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The bench knows the fault layout of the subtractor.
-      wire [15:0] first_fault_count;
-      wire [15:0] second_fault_count;
-      /* verilator lint_on UNUSEDSIGNAL */
-`endif
-
       // x - 0, or 0 - x for a negated word; the held word is s for MONO_SUB and 0 otherwise
       always @(posedge clk) begin
         a_reg <= neg ? {WORD_W{1'b0}} : word[WORD_W-1:0];
@@ -136,11 +120,6 @@ module lmf_perm_comb #(
       ) u_negate (
           .clk           (clk),
           .rst_n         (rst_n),
-`ifdef LMF_FAULT_INJECT
-          .fault_en      (lane_fault && !fault_unit),
-          .fault_select  (fault_select),
-          .fault_count   (first_fault_count),
-`endif
           .in_valid      (emit_reg),
           .in_a          (a_reg),
           .in_a_res      (a_res_reg),
@@ -162,11 +141,6 @@ module lmf_perm_comb #(
       ) u_subtract (
           .clk(clk),
           .rst_n(rst_n),
-`ifdef LMF_FAULT_INJECT
-          .fault_en(lane_fault && fault_unit),
-          .fault_select(fault_select),
-          .fault_count(second_fault_count),
-`endif
           .in_valid(first_valid),
           .in_a(first_result),
           .in_a_res(first_res),

@@ -5,14 +5,8 @@
 module lmf_perm_top #(
     parameter LANES = 256
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-`ifdef LMF_FAULT_INJECT
-    input wire                     fault_en,
-    input wire [$clog2(LANES)-1:0] fault_lane,
-    input wire                     fault_unit,
-    input wire [             15:0] fault_select,
-`endif
+    input wire clk,
+    input wire rst_n,
 
     // issue and completion
     input  wire                     iss_valid,
@@ -368,27 +362,21 @@ module lmf_perm_top #(
   lmf_perm_comb #(
       .LANES(LANES)
   ) u_comb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en    (fault_en),
-      .fault_lane  (fault_lane),
-      .fault_unit  (fault_unit),
-      .fault_select(fault_select),
-`endif
-      .op_coef     (op_coef),
-      .op_sub      (op_sub),
-      .op_q        (op_q),
-      .in_valid    (rot_valid),
-      .in_lanes    (rot_words),
-      .in_side     (rot_tags),
-      .in_meta     (rot_meta),
-      .out_valid   (comb_valid),
-      .out_lanes   (comb_words),
-      .out_pidx    (comb_pidx),
-      .out_meta    (comb_meta),
-      .err         (comb_err),
-      .busy        (comb_busy)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .op_coef  (op_coef),
+      .op_sub   (op_sub),
+      .op_q     (op_q),
+      .in_valid (rot_valid),
+      .in_lanes (rot_words),
+      .in_side  (rot_tags),
+      .in_meta  (rot_meta),
+      .out_valid(comb_valid),
+      .out_lanes(comb_words),
+      .out_pidx (comb_pidx),
+      .out_meta (comb_meta),
+      .err      (comb_err),
+      .busy     (comb_busy)
   );
 
   // WRITE SIDE

@@ -39,11 +39,9 @@ module tb_bfly;
   reg [31:0] r2_w = 32'd0;
   reg [31:0] r4_x[0:3];
   reg [31:0] r4_t[0:2];
-  reg fault_en = 1'b0;
-  reg [4:0] fault_unit = 5'd0;
-  reg [15:0] fault_select = 16'd0;
-  wire [15:0] fault_count;
-  wire [15:0] r2_fault_count[0:1];
+  integer upset_r2 = 0;
+  integer upset_unit = 0;
+  integer upset_point = 0;
 
   wire out_valid[0:DUTS-1];
   wire [31:0] out_word[0:DUTS-1][0:3];
@@ -89,30 +87,26 @@ module tb_bfly;
       .ADD_STAGES(1),
       .META_WIDTH(META_WIDTH)
   ) u_r2_1 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fault_en    (1'b0),
-      .fault_unit  (3'd0),
-      .fault_select(16'd0),
-      .fault_count (r2_fault_count[0]),
-      .in_valid    (in_valid),
-      .in_mode     (in_mode),
-      .in_a        (r2_a),
-      .in_a_res    (res127(r2_a)),
-      .in_b        (r2_b),
-      .in_b_res    (res127(r2_b)),
-      .in_w        (r2_w),
-      .in_w_res    (res127(r2_w)),
-      .in_q        (in_q),
-      .in_qinv     (in_qinv),
-      .in_meta     (in_meta),
-      .out_valid   (out_valid[0]),
-      .out_x       (out_word[0][0]),
-      .out_x_res   (out_res[0][0]),
-      .out_y       (out_word[0][1]),
-      .out_y_res   (out_res[0][1]),
-      .out_meta    (out_meta[0]),
-      .out_err     (out_err[0])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_mode  (in_mode),
+      .in_a     (r2_a),
+      .in_a_res (res127(r2_a)),
+      .in_b     (r2_b),
+      .in_b_res (res127(r2_b)),
+      .in_w     (r2_w),
+      .in_w_res (res127(r2_w)),
+      .in_q     (in_q),
+      .in_qinv  (in_qinv),
+      .in_meta  (in_meta),
+      .out_valid(out_valid[0]),
+      .out_x    (out_word[0][0]),
+      .out_x_res(out_res[0][0]),
+      .out_y    (out_word[0][1]),
+      .out_y_res(out_res[0][1]),
+      .out_meta (out_meta[0]),
+      .out_err  (out_err[0])
   );
 
   lmf_bfly_r2 #(
@@ -120,73 +114,165 @@ module tb_bfly;
       .ADD_STAGES  (2),
       .META_WIDTH  (META_WIDTH)
   ) u_r2_2 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fault_en    (1'b0),
-      .fault_unit  (3'd0),
-      .fault_select(16'd0),
-      .fault_count (r2_fault_count[1]),
-      .in_valid    (in_valid),
-      .in_mode     (in_mode),
-      .in_a        (r2_a),
-      .in_a_res    (res127(r2_a)),
-      .in_b        (r2_b),
-      .in_b_res    (res127(r2_b)),
-      .in_w        (r2_w),
-      .in_w_res    (res127(r2_w)),
-      .in_q        (in_q),
-      .in_qinv     (in_qinv),
-      .in_meta     (in_meta),
-      .out_valid   (out_valid[1]),
-      .out_x       (out_word[1][0]),
-      .out_x_res   (out_res[1][0]),
-      .out_y       (out_word[1][1]),
-      .out_y_res   (out_res[1][1]),
-      .out_meta    (out_meta[1]),
-      .out_err     (out_err[1])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_mode  (in_mode),
+      .in_a     (r2_a),
+      .in_a_res (res127(r2_a)),
+      .in_b     (r2_b),
+      .in_b_res (res127(r2_b)),
+      .in_w     (r2_w),
+      .in_w_res (res127(r2_w)),
+      .in_q     (in_q),
+      .in_qinv  (in_qinv),
+      .in_meta  (in_meta),
+      .out_valid(out_valid[1]),
+      .out_x    (out_word[1][0]),
+      .out_x_res(out_res[1][0]),
+      .out_y    (out_word[1][1]),
+      .out_y_res(out_res[1][1]),
+      .out_meta (out_meta[1]),
+      .out_err  (out_err[1])
   );
 
   lmf_bfly_r4 #(
       .ADD_STAGES(2),
       .META_WIDTH(META_WIDTH)
   ) u_r4 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fault_en    (fault_en),
-      .fault_unit  (fault_unit),
-      .fault_select(fault_select),
-      .fault_count (fault_count),
-      .in_valid    (in_valid),
-      .in_mode     (in_mode),
-      .in_x0       (r4_x[0]),
-      .in_x0_res   (res127(r4_x[0])),
-      .in_x1       (r4_x[1]),
-      .in_x1_res   (res127(r4_x[1])),
-      .in_x2       (r4_x[2]),
-      .in_x2_res   (res127(r4_x[2])),
-      .in_x3       (r4_x[3]),
-      .in_x3_res   (res127(r4_x[3])),
-      .in_t0       (r4_t[0]),
-      .in_t0_res   (res127(r4_t[0])),
-      .in_t1       (r4_t[1]),
-      .in_t1_res   (res127(r4_t[1])),
-      .in_t2       (r4_t[2]),
-      .in_t2_res   (res127(r4_t[2])),
-      .in_q        (in_q),
-      .in_qinv     (in_qinv),
-      .in_meta     (in_meta),
-      .out_valid   (out_valid[R4]),
-      .out_z0      (out_word[R4][0]),
-      .out_z0_res  (out_res[R4][0]),
-      .out_z1      (out_word[R4][1]),
-      .out_z1_res  (out_res[R4][1]),
-      .out_z2      (out_word[R4][2]),
-      .out_z2_res  (out_res[R4][2]),
-      .out_z3      (out_word[R4][3]),
-      .out_z3_res  (out_res[R4][3]),
-      .out_meta    (out_meta[R4]),
-      .out_err     (out_err[R4])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (in_valid),
+      .in_mode   (in_mode),
+      .in_x0     (r4_x[0]),
+      .in_x0_res (res127(r4_x[0])),
+      .in_x1     (r4_x[1]),
+      .in_x1_res (res127(r4_x[1])),
+      .in_x2     (r4_x[2]),
+      .in_x2_res (res127(r4_x[2])),
+      .in_x3     (r4_x[3]),
+      .in_x3_res (res127(r4_x[3])),
+      .in_t0     (r4_t[0]),
+      .in_t0_res (res127(r4_t[0])),
+      .in_t1     (r4_t[1]),
+      .in_t1_res (res127(r4_t[1])),
+      .in_t2     (r4_t[2]),
+      .in_t2_res (res127(r4_t[2])),
+      .in_q      (in_q),
+      .in_qinv   (in_qinv),
+      .in_meta   (in_meta),
+      .out_valid (out_valid[R4]),
+      .out_z0    (out_word[R4][0]),
+      .out_z0_res(out_res[R4][0]),
+      .out_z1    (out_word[R4][1]),
+      .out_z1_res(out_res[R4][1]),
+      .out_z2    (out_word[R4][2]),
+      .out_z2_res(out_res[R4][2]),
+      .out_z3    (out_word[R4][3]),
+      .out_z3_res(out_res[R4][3]),
+      .out_meta  (out_meta[R4]),
+      .out_err   (out_err[R4])
   );
+
+  // UPSETS
+  `define UPSET_R2_INPUT
+  `define UPSET_R2 u_r4.u_first_a
+  `define UPSET_R2_META 120
+  if (1) begin : g_upset_first_a
+    `include "lmf_bfly_r2_upset.svh"
+  end
+  `undef UPSET_R2_META
+  `undef UPSET_R2
+  `define UPSET_R2 u_r4.u_first_b
+  `define UPSET_R2_META 39
+  if (1) begin : g_upset_first_b
+    `include "lmf_bfly_r2_upset.svh"
+  end
+  `undef UPSET_R2_META
+  `undef UPSET_R2
+  `undef UPSET_R2_INPUT
+  `define UPSET_R2 u_r4.u_second_a
+  `define UPSET_R2_META 18
+  if (1) begin : g_upset_second_a
+    `include "lmf_bfly_r2_upset.svh"
+  end
+  `undef UPSET_R2_META
+  `undef UPSET_R2
+  `define UPSET_R2 u_r4.u_second_b
+  `define UPSET_R2_META 1
+  if (1) begin : g_upset_second_b
+    `include "lmf_bfly_r2_upset.svh"
+  end
+  `undef UPSET_R2_META
+  `undef UPSET_R2
+
+  // Units within each radix-2 butterfly: add first, subtract first, multiplier, add second,
+  // subtract second, input register.
+  function automatic integer r2_upset_points(input integer r2, input integer unit);
+    case (r2 * 8 + unit)
+      0: r2_upset_points = g_upset_first_a.g_add_first.UPSET_POINTS;
+      1: r2_upset_points = g_upset_first_a.g_sub_first.UPSET_POINTS;
+      2: r2_upset_points = g_upset_first_a.g_mul.UPSET_POINTS;
+      3: r2_upset_points = g_upset_first_a.g_add_second.UPSET_POINTS;
+      4: r2_upset_points = g_upset_first_a.g_sub_second.UPSET_POINTS;
+      5: r2_upset_points = g_upset_first_a.UPSET_IN_POINTS;
+      8: r2_upset_points = g_upset_first_b.g_add_first.UPSET_POINTS;
+      9: r2_upset_points = g_upset_first_b.g_sub_first.UPSET_POINTS;
+      10: r2_upset_points = g_upset_first_b.g_mul.UPSET_POINTS;
+      11: r2_upset_points = g_upset_first_b.g_add_second.UPSET_POINTS;
+      12: r2_upset_points = g_upset_first_b.g_sub_second.UPSET_POINTS;
+      13: r2_upset_points = g_upset_first_b.UPSET_IN_POINTS;
+      16: r2_upset_points = g_upset_second_a.g_add_first.UPSET_POINTS;
+      17: r2_upset_points = g_upset_second_a.g_sub_first.UPSET_POINTS;
+      18: r2_upset_points = g_upset_second_a.g_mul.UPSET_POINTS;
+      19: r2_upset_points = g_upset_second_a.g_add_second.UPSET_POINTS;
+      20: r2_upset_points = g_upset_second_a.g_sub_second.UPSET_POINTS;
+      24: r2_upset_points = g_upset_second_b.g_add_first.UPSET_POINTS;
+      25: r2_upset_points = g_upset_second_b.g_sub_first.UPSET_POINTS;
+      26: r2_upset_points = g_upset_second_b.g_mul.UPSET_POINTS;
+      27: r2_upset_points = g_upset_second_b.g_add_second.UPSET_POINTS;
+      28: r2_upset_points = g_upset_second_b.g_sub_second.UPSET_POINTS;
+      default: r2_upset_points = 0;
+    endcase
+  endfunction
+
+  task automatic r2_upset(input integer r2, input integer unit, input integer point);
+    begin
+`ifdef LMF_SVA
+      u_r4.u_lmf_bfly_r4_chk.upsets = u_r4.u_lmf_bfly_r4_chk.upsets + 1;
+`endif
+      case (r2)
+        0: g_upset_first_a.upset_note();
+        1: g_upset_first_b.upset_note();
+        2: g_upset_second_a.upset_note();
+        default: g_upset_second_b.upset_note();
+      endcase
+      case (r2 * 8 + unit)
+        0: g_upset_first_a.g_add_first.upset(point, 1'b0);
+        1: g_upset_first_a.g_sub_first.upset(point, 1'b0);
+        2: g_upset_first_a.g_mul.upset(point, 1'b0);
+        3: g_upset_first_a.g_add_second.upset(point, 1'b0);
+        4: g_upset_first_a.g_sub_second.upset(point, 1'b0);
+        5: g_upset_first_a.upset_input(point);
+        8: g_upset_first_b.g_add_first.upset(point, 1'b0);
+        9: g_upset_first_b.g_sub_first.upset(point, 1'b0);
+        10: g_upset_first_b.g_mul.upset(point, 1'b0);
+        11: g_upset_first_b.g_add_second.upset(point, 1'b0);
+        12: g_upset_first_b.g_sub_second.upset(point, 1'b0);
+        13: g_upset_first_b.upset_input(point);
+        16: g_upset_second_a.g_add_first.upset(point, 1'b0);
+        17: g_upset_second_a.g_sub_first.upset(point, 1'b0);
+        18: g_upset_second_a.g_mul.upset(point, 1'b0);
+        19: g_upset_second_a.g_add_second.upset(point, 1'b0);
+        20: g_upset_second_a.g_sub_second.upset(point, 1'b0);
+        24: g_upset_second_b.g_add_first.upset(point, 1'b0);
+        25: g_upset_second_b.g_sub_first.upset(point, 1'b0);
+        26: g_upset_second_b.g_mul.upset(point, 1'b0);
+        27: g_upset_second_b.g_add_second.upset(point, 1'b0);
+        default: g_upset_second_b.g_sub_second.upset(point, 1'b0);
+      endcase
+    end
+  endtask
 
   // CLOCK AND WATCHDOG
   always #5 clk = ~clk;
@@ -339,7 +425,8 @@ module tb_bfly;
       if (window_silent) begin
         silent = silent + 1;
         errors = errors + 1;
-        $display("FAIL silent corruption, unit %0d fault select %0d", fault_unit, fault_select);
+        $display("FAIL silent corruption, radix-2 %0d unit %0d upset point %0d", upset_r2,
+                 upset_unit, upset_point);
       end else if (window_err) detected = detected + 1;
       else if (window_residue) residue_caught = residue_caught + 1;
       else masked = masked + 1;
@@ -539,12 +626,13 @@ module tb_bfly;
     // sampled faults in every unit of the radix-4 butterfly
     campaign = 1'b1;
     for (unit = 0; unit < R4_UNITS; unit = unit + 1) begin
-      // radix-2 instance in the upper two bits, unit within it in the lower three
-      if (unit < 2 * FIRST_LAYER_UNITS)
-        fault_unit = (unit / FIRST_LAYER_UNITS) * 8 + unit % FIRST_LAYER_UNITS;
-      else
-        fault_unit = (2 + (unit - 2 * FIRST_LAYER_UNITS) / SECOND_LAYER_UNITS) * 8
-            + (unit - 2 * FIRST_LAYER_UNITS) % SECOND_LAYER_UNITS;
+      if (unit < 2 * FIRST_LAYER_UNITS) begin
+        upset_r2   = unit / FIRST_LAYER_UNITS;
+        upset_unit = unit % FIRST_LAYER_UNITS;
+      end else begin
+        upset_r2   = 2 + (unit - 2 * FIRST_LAYER_UNITS) / SECOND_LAYER_UNITS;
+        upset_unit = (unit - 2 * FIRST_LAYER_UNITS) % SECOND_LAYER_UNITS;
+      end
       for (sample = 0; sample < SAMPLES_PER_UNIT; sample = sample + 1) begin
         random_step(85);
         window_open = 1'b1;
@@ -552,10 +640,9 @@ module tb_bfly;
         window_residue = 1'b0;
         window_silent = 1'b0;
         window_end = steps + latency[R4] + 1;
-        fault_en = 1'b1;
-        fault_select = $urandom % fault_count;
+        upset_point = $urandom % r2_upset_points(upset_r2, upset_unit);
+        r2_upset(upset_r2, upset_unit, upset_point);
         random_step(85);
-        fault_en = 1'b0;
         injected = injected + 1;
         for (index = 0; index < latency[R4] + 1; index = index + 1) random_step(85);
       end

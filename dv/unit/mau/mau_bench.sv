@@ -66,22 +66,12 @@ module mau_bench #(
   reg                                     kill_valid = 1'b0;
   reg  [                  `LMF_CTX_W-1:0] kill_ctx = '0;
   wire                                    kill_ack;
-  reg                                     fault_en = 1'b0;
-  reg  [             $clog2(LANES)-1:0]   fault_lane = '0;
-  reg                                     fault_unit = 1'b0;
-  reg  [                            15:0] fault_select = '0;
 
   lmf_mau_top #(
       .LANES(LANES)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en         (fault_en),
-      .fault_lane       (fault_lane),
-      .fault_unit       (fault_unit),
-      .fault_select     (fault_select),
-`endif
       .iss_valid        (iss_valid),
       .iss_ready        (iss_ready),
       .iss_uop          (iss_uop),
@@ -468,17 +458,69 @@ module mau_bench #(
     kill_valid = 1'b0;
   endtask
 
-  task automatic inject_fault(input integer lane, input integer unit, input integer select,
-                              input integer delay, input integer length);
-    wait_cycles(delay);
-    @(negedge clk);
-    fault_lane = lane;
-    fault_unit = unit;
-    fault_select = select;
-    fault_en = 1'b1;
-    wait_cycles(length);
-    @(negedge clk);
-    fault_en = 1'b0;
+  // UPSETS
+  // Only lanes below UPSET_LANES carry the upset tasks, and the 256-lane bench has none, because
+  // its build binds no lane checkers and must stay small. A request flips one point of the
+  // multiplier (unit 0) or the adder (unit 1) once a live word reaches it.
+  localparam UPSET_LANES = (LANES <= 16) ? 4 : 0;
+
+  event upset_request;
+  event upset_done;
+  integer upset_lane;
+  integer upset_unit;
+  integer upset_point;
+
+  genvar upset_index;
+  generate
+    for (upset_index = 0; upset_index < UPSET_LANES; upset_index = upset_index + 1) begin : g_mul_upset
+`define UPSET_TARGET dut.g_lane[upset_index].u_lane.u_mul
+`define UPSET_META_WIDTH 40
+`include "lmf_modmul_lane_upset.svh"
+`undef UPSET_META_WIDTH
+`undef UPSET_TARGET
+      always @(upset_request) begin
+        if (upset_lane == upset_index && upset_unit == 0) begin
+          upset(upset_point, 1'b1);
+          ->upset_done;
+        end
+      end
+    end
+
+    for (upset_index = 0; upset_index < UPSET_LANES; upset_index = upset_index + 1) begin : g_add_upset
+`define UPSET_TARGET dut.g_lane[upset_index].u_lane.u_add
+`define UPSET_CHECKER u_lmf_modadd_chk
+`define UPSET_STAGES 1
+`define UPSET_META_WIDTH 2
+`include "lmf_modadd_upset.svh"
+`undef UPSET_META_WIDTH
+`undef UPSET_STAGES
+`undef UPSET_CHECKER
+`undef UPSET_TARGET
+      always @(upset_request) begin
+        if (upset_lane == upset_index && upset_unit == 1) begin
+          upset(upset_point, 1'b1);
+          ->upset_done;
+        end
+      end
+    end
+  endgenerate
+
+  task automatic inject_upset(input integer lane, input integer unit, input integer point,
+                              input integer delay);
+    begin
+      wait_cycles(delay);
+      @(negedge clk);
+      if (lane >= UPSET_LANES || unit > 1) begin
+        $display("FAIL no upset task for lane %0d unit %0d", lane, unit);
+        errors = errors + 1;
+      end else begin
+        upset_lane = lane;
+        upset_unit = unit;
+        upset_point = point;
+        ->upset_request;
+        @(upset_done);
+      end
+    end
   endtask
 
   task automatic reset_after(input integer delay);
@@ -542,13 +584,8 @@ module mau_bench #(
           kill_after(field[0], field[1]);
         end
         C_FAULT: begin
-          for (int index = 0; index < 5; index++) count = $fscanf(fd, "%d", field[index]);
-`ifdef LMF_FAULT_INJECT
-          inject_fault(field[0], field[1], field[2], field[3], field[4]);
-`else
-          $display("FAIL fault injection needs LMF_FAULT_INJECT");
-          errors = errors + 1;
-`endif
+          for (int index = 0; index < 4; index++) count = $fscanf(fd, "%d", field[index]);
+          inject_upset(field[0], field[1], field[2], field[3]);
         end
         C_WRERR: begin
           count = $fscanf(fd, "%d", field[0]);

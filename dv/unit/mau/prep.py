@@ -263,14 +263,15 @@ def unit_script(outdir, name, full):
         s.run("BCONV", p, logn, 123, 13, src2=20, cnst=cn)
 
     # FORCED RESIDUE FAILURE AND REISSUE
-    # Unit 0 bit 5 is the multiplier's a register (operand check), bit 700 lies in its product T
-    # (low half and identity checks); unit 1 bit 10 is the adder's result register, which only
-    # the write port can catch.
+    # Each upset flips one bit of the first live word to reach the register. Unit 0 point 5 is
+    # the multiplier's a register (operand check), point 700 lies in its product T (low half and
+    # identity checks), and unit 1 point 10 is the adder's result register, which only the write
+    # port can catch.
     for unit, select in (((0, 5), (1, 10), (0, 700)) if full else ((0, 700), (1, 10))):
         s.handle(130, logn)
         s.handle(131, logn)
         tag = s.issue("MAC", p, logn, 130, 0, 1, 2, cnt=1)
-        s.emit(C_FAULT, 3, unit, select, 30, 12)
+        s.emit(C_FAULT, 3, unit, select, 30)
         s.emit(C_WAIT, tag, ST_RESIDUE)
         s.model("MAC", p, logn, 130, 0, 1, 2, cnt=1)
         s.issue("MAC", p, logn, 130, 0, 1, 2, cnt=1, tag=tag, retry=1)

@@ -1,6 +1,7 @@
 // Lanes stay separate instances, which cuts the C++ build of 256 lanes to about a third.
 -fno-inline
 +incdir+rtl/include
++incdir+dv/upset
 rtl/common/lmf_res127.v
 rtl/common/lmf_fifo.v
 rtl/common/lmf_modmul_lane.v

@@ -22,10 +22,7 @@ module tb_modadd;
   reg [6:0] in_b_res = 7'd0;
   reg [31:0] in_q = 32'd0;
   reg [META_WIDTH-1:0] in_meta = BUBBLE_META;
-  reg [DUTS-1:0] fault_en = {DUTS{1'b0}};
-  reg [15:0] fault_select = 16'd0;
 
-  wire [15:0] fault_count[0:DUTS-1];
   wire out_valid[0:DUTS-1];
   wire [31:0] out_result[0:DUTS-1];
   wire [6:0] out_result_res[0:DUTS-1];
@@ -53,6 +50,7 @@ module tb_modadd;
   reg window_residue;
   reg window_silent;
   integer window_end;
+  integer window_point;
   integer injected = 0;
   integer detected = 0;
   integer residue_caught = 0;
@@ -69,9 +67,6 @@ module tb_modadd;
   ) u_add_1 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fault_en      (fault_en[0]),
-      .fault_select  (fault_select),
-      .fault_count   (fault_count[0]),
       .in_valid      (in_valid),
       .in_a          (in_a),
       .in_a_res      (in_a_res),
@@ -92,9 +87,6 @@ module tb_modadd;
   ) u_add_2 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fault_en      (fault_en[1]),
-      .fault_select  (fault_select),
-      .fault_count   (fault_count[1]),
       .in_valid      (in_valid),
       .in_a          (in_a),
       .in_a_res      (in_a_res),
@@ -115,9 +107,6 @@ module tb_modadd;
   ) u_sub_1 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fault_en      (fault_en[2]),
-      .fault_select  (fault_select),
-      .fault_count   (fault_count[2]),
       .in_valid      (in_valid),
       .in_a          (in_a),
       .in_a_res      (in_a_res),
@@ -138,9 +127,6 @@ module tb_modadd;
   ) u_sub_2 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fault_en      (fault_en[3]),
-      .fault_select  (fault_select),
-      .fault_count   (fault_count[3]),
       .in_valid      (in_valid),
       .in_a          (in_a),
       .in_a_res      (in_a_res),
@@ -154,6 +140,63 @@ module tb_modadd;
       .out_meta      (out_meta[3]),
       .out_err       (out_err[3])
   );
+
+  // UPSETS
+  `define UPSET_META_WIDTH META_WIDTH
+  `define UPSET_STAGES 1
+  `define UPSET_CHECKER u_lmf_modadd_chk
+  `define UPSET_TARGET u_add_1
+  if (1) begin : g_upset_add_1
+    `include "lmf_modadd_upset.svh"
+  end
+  `undef UPSET_TARGET
+  `undef UPSET_CHECKER
+  `define UPSET_CHECKER u_lmf_modsub_chk
+  `define UPSET_TARGET u_sub_1
+  if (1) begin : g_upset_sub_1
+    `include "lmf_modadd_upset.svh"
+  end
+  `undef UPSET_TARGET
+  `undef UPSET_CHECKER
+  `undef UPSET_STAGES
+
+  `define UPSET_STAGES 2
+  `define UPSET_MIDDLE
+  `define UPSET_CHECKER u_lmf_modadd_chk
+  `define UPSET_TARGET u_add_2
+  if (1) begin : g_upset_add_2
+    `include "lmf_modadd_upset.svh"
+  end
+  `undef UPSET_TARGET
+  `undef UPSET_CHECKER
+  `define UPSET_CHECKER u_lmf_modsub_chk
+  `define UPSET_TARGET u_sub_2
+  if (1) begin : g_upset_sub_2
+    `include "lmf_modadd_upset.svh"
+  end
+  `undef UPSET_TARGET
+  `undef UPSET_CHECKER
+  `undef UPSET_MIDDLE
+  `undef UPSET_STAGES
+  `undef UPSET_META_WIDTH
+
+  function automatic integer upset_points(input integer dut);
+    case (dut)
+      0: upset_points = g_upset_add_1.UPSET_POINTS;
+      1: upset_points = g_upset_add_2.UPSET_POINTS;
+      2: upset_points = g_upset_sub_1.UPSET_POINTS;
+      default: upset_points = g_upset_sub_2.UPSET_POINTS;
+    endcase
+  endfunction
+
+  task automatic upset(input integer dut, input integer point);
+    case (dut)
+      0: g_upset_add_1.upset(point, 1'b0);
+      1: g_upset_add_2.upset(point, 1'b0);
+      2: g_upset_sub_1.upset(point, 1'b0);
+      default: g_upset_sub_2.upset(point, 1'b0);
+    endcase
+  endtask
 
   // CLOCK AND WATCHDOG
   always #5 clk = ~clk;
@@ -215,7 +258,7 @@ module tb_modadd;
       if (window_silent) begin
         silent = silent + 1;
         errors = errors + 1;
-        $display("FAIL silent corruption, dut %0d fault select %0d", target, fault_select);
+        $display("FAIL silent corruption, dut %0d upset point %0d", target, window_point);
       end else if (window_err) detected = detected + 1;
       else if (window_residue) residue_caught = residue_caught + 1;
       else masked = masked + 1;
@@ -264,7 +307,7 @@ module tb_modadd;
   endtask
 
   // CORRECTION SELECT UPSET
-  // The select of the correction is flipped (fault select 0) while the operands sit right at the
+  // The select of the correction is flipped (upset point 0) while the operands sit right at the
   // wrap. The wrong word then has a matching residue, and only the range comparator can flag it.
   task automatic select_upset(input integer dut, input [31:0] a, input [31:0] b, input [31:0] q,
                               input [31:0] wrong_result, input residue_matches);
@@ -278,10 +321,8 @@ module tb_modadd;
       in_b_res = res127(b);
       in_q = q;
       in_meta = 16'h5e1e;
-      fault_en[dut] = 1'b1;
-      fault_select = 16'd0;
+      upset(dut, 0);
       @(negedge clk);
-      fault_en[dut] = 1'b0;
       in_valid = 1'b0;
       for (index = 1; index < latency[dut]; index = index + 1) @(negedge clk);
       if (out_valid[dut] && out_err[dut] && out_result[dut] == wrong_result
@@ -378,17 +419,16 @@ module tb_modadd;
     for (dut = 0; dut < DUTS; dut = dut + 1) begin
       target = dut;
       for (pass = 0; pass < CAMPAIGN_PASSES; pass = pass + 1) begin
-        for (select = 0; select < fault_count[dut]; select = select + 1) begin
+        for (select = 0; select < upset_points(dut); select = select + 1) begin
           random_step(85);
           window_open = 1'b1;
           window_err = 1'b0;
           window_residue = 1'b0;
           window_silent = 1'b0;
           window_end = steps + WINDOW - 1;
-          fault_en[dut] = 1'b1;
-          fault_select = select[15:0];
+          window_point = select;
+          upset(dut, select);
           random_step(85);
-          fault_en[dut] = 1'b0;
           injected = injected + 1;
           for (index = 0; index < WINDOW; index = index + 1) random_step(85);
         end
@@ -396,8 +436,8 @@ module tb_modadd;
     end
     drain();
     campaign = 1'b0;
-    $display("campaign: %0d, %0d, %0d and %0d fault points", fault_count[0], fault_count[1],
-             fault_count[2], fault_count[3]);
+    $display("campaign: %0d, %0d, %0d and %0d upset points", upset_points(0), upset_points(1),
+             upset_points(2), upset_points(3));
     $display("campaign: injected %0d, detected %0d, masked %0d, silent %0d", injected,
              detected + residue_caught, masked, silent);
     $display("campaign: detected by err %0d, by the carried residue %0d", detected, residue_caught);

@@ -20,9 +20,6 @@ module tb_modmul;
   reg [31:0] in_q = 32'd0;
   reg [31:0] in_qinv = 32'd0;
   reg [META_WIDTH-1:0] in_meta = BUBBLE_META;
-  reg fault_en = 1'b0;
-  reg [15:0] fault_select = 16'd0;
-  wire [15:0] fault_count;
   wire out_valid;
   wire [31:0] out_p;
   wire [6:0] out_p_res;
@@ -47,6 +44,7 @@ module tb_modmul;
   reg window_residue;
   reg window_silent;
   integer window_end;
+  integer window_point;
   integer injected = 0;
   integer detected = 0;
   integer residue_caught = 0;
@@ -64,25 +62,29 @@ module tb_modmul;
   lmf_modmul_lane #(
       .META_WIDTH(META_WIDTH)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fault_en    (fault_en),
-      .fault_select(fault_select),
-      .fault_count (fault_count),
-      .in_valid    (in_valid),
-      .in_a        (in_a),
-      .in_a_res    (in_a_res),
-      .in_b        (in_b),
-      .in_b_res    (in_b_res),
-      .in_q        (in_q),
-      .in_qinv     (in_qinv),
-      .in_meta     (in_meta),
-      .out_valid   (out_valid),
-      .out_p       (out_p),
-      .out_p_res   (out_p_res),
-      .out_meta    (out_meta),
-      .out_err     (out_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_a     (in_a),
+      .in_a_res (in_a_res),
+      .in_b     (in_b),
+      .in_b_res (in_b_res),
+      .in_q     (in_q),
+      .in_qinv  (in_qinv),
+      .in_meta  (in_meta),
+      .out_valid(out_valid),
+      .out_p    (out_p),
+      .out_p_res(out_p_res),
+      .out_meta (out_meta),
+      .out_err  (out_err)
   );
+
+  // UPSETS
+  `define UPSET_TARGET dut
+  `define UPSET_META_WIDTH META_WIDTH
+  `include "lmf_modmul_lane_upset.svh"
+  `undef UPSET_TARGET
+  `undef UPSET_META_WIDTH
 
   // CLOCK AND WATCHDOG
   always #5 clk = ~clk;
@@ -204,7 +206,7 @@ module tb_modmul;
       if (window_silent) begin
         silent = silent + 1;
         errors = errors + 1;
-        $display("FAIL silent corruption, fault select %0d", fault_select);
+        $display("FAIL silent corruption, upset point %0d", window_point);
       end else if (window_err) detected = detected + 1;
       else if (window_residue) residue_caught = residue_caught + 1;
       else masked = masked + 1;
@@ -269,10 +271,9 @@ module tb_modmul;
       window_residue = 1'b0;
       window_silent = 1'b0;
       window_end = steps + LATENCY + 1;
-      fault_en = 1'b1;
-      fault_select = select[15:0];
+      window_point = select;
+      upset(select, 1'b0);
       random_step(85);
-      fault_en = 1'b0;
       injected = injected + 1;
     end
   endtask
@@ -296,10 +297,8 @@ module tb_modmul;
         in_q = primes[2];
         in_qinv = q_inverse[2];
         in_meta = 16'h0127;
-        fault_en = 1'b1;
-        fault_select = bit_index[15:0];
+        upset(UPSET_A + bit_index, 1'b0);
         @(negedge clk);
-        fault_en = 1'b0;
         in_valid = 1'b0;
         if (dut.a_reg !== (32'd1000 ^ (32'd1 << bit_index)) || dut.a_res_reg !== 7'd111) begin
           errors = errors + 1;
@@ -374,10 +373,10 @@ module tb_modmul;
 
     // fault campaign over every register bit of the lane
     campaign = 1'b1;
-    $display("campaign: %0d fault points, every register bit and the correction select",
-             fault_count);
+    $display("campaign: %0d upset points, every register bit and the correction select",
+             UPSET_POINTS);
     for (pass = 0; pass < CAMPAIGN_PASSES; pass = pass + 1) begin
-      for (select = 0; select < fault_count; select = select + 1) begin
+      for (select = 0; select < UPSET_POINTS; select = select + 1) begin
         random_step(85);
         inject(select);
         for (index = 0; index < LATENCY + 1; index = index + 1) random_step(85);

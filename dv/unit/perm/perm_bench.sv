@@ -39,10 +39,6 @@ module perm_bench #(
   always #5 clk = !clk;
 
   // DUT PORTS
-  reg                                     fault_en = 1'b0;
-  reg  [               $clog2(LANES)-1:0] fault_lane = '0;
-  reg                                     fault_unit = 1'b0;
-  reg  [                            15:0] fault_select = '0;
   reg                                     iss_valid = 1'b0;
   wire                                    iss_ready;
   reg  [                  `LMF_UOP_W-1:0] iss_uop = '0;
@@ -85,10 +81,6 @@ module perm_bench #(
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .fault_en         (fault_en),
-      .fault_lane       (fault_lane),
-      .fault_unit       (fault_unit),
-      .fault_select     (fault_select),
       .iss_valid        (iss_valid),
       .iss_ready        (iss_ready),
       .iss_uop          (iss_uop),
@@ -359,14 +351,67 @@ module perm_bench #(
   end
 
   // =====================================================================
-  // FAULT INJECTION
+  // UPSETS
   // =====================================================================
-  integer lane_fault_from = -1;
-  integer lane_fault_until = -1;
+  // A lane upset flips one point of the negation (unit 0) or the subtraction (unit 1) of a lane
+  // below UPSET_LANES. It is armed by the script and lands on the first live word after its delay,
+  // while the script goes on.
+  localparam UPSET_LANES = 16;
+  localparam FIRST_META_W = 1 + `LMF_PERM_PIDX_W(LANES) + `LMF_LANE_W;
+  localparam SECOND_META_W = 1 + `LMF_PERM_PIDX_W(LANES);
+
+  event   upset_request;
+  integer upset_lane;
+  integer upset_unit;
+  integer upset_point;
+  integer upset_delay;
   integer net_fault_from = -1;
 
+  genvar upset_index;
+  generate
+    for (
+        upset_index = 0; upset_index < UPSET_LANES; upset_index = upset_index + 1
+    ) begin : g_negate_upset
+      `define UPSET_TARGET dut.u_comb.g_lane[upset_index].u_negate
+      `define UPSET_CHECKER u_lmf_modsub_chk
+      `define UPSET_STAGES 1
+      `define UPSET_META_WIDTH FIRST_META_W
+      `include "lmf_modadd_upset.svh"
+      `undef UPSET_META_WIDTH
+      `undef UPSET_STAGES
+      `undef UPSET_CHECKER
+      `undef UPSET_TARGET
+      always @(upset_request) begin
+        if (upset_lane == upset_index && upset_unit == 0) begin
+          repeat (upset_delay) @(negedge clk);
+          upset(upset_point, 1'b1);
+        end
+      end
+    end
+
+    for (
+        upset_index = 0; upset_index < UPSET_LANES; upset_index = upset_index + 1
+    ) begin : g_subtract_upset
+      `define UPSET_TARGET dut.u_comb.g_lane[upset_index].u_subtract
+      `define UPSET_CHECKER u_lmf_modsub_chk
+      `define UPSET_STAGES 1
+      `define UPSET_META_WIDTH SECOND_META_W
+      `include "lmf_modadd_upset.svh"
+      `undef UPSET_META_WIDTH
+      `undef UPSET_STAGES
+      `undef UPSET_CHECKER
+      `undef UPSET_TARGET
+      always @(upset_request) begin
+        if (upset_lane == upset_index && upset_unit == 1) begin
+          repeat (upset_delay) @(negedge clk);
+          upset(upset_point, 1'b1);
+        end
+      end
+    end
+  endgenerate
+
+  // The network fault holds one lane of the network stuck for 40 cycles.
   always @(negedge clk) begin
-    fault_en <= (cycle >= lane_fault_from) && (cycle < lane_fault_until);
     if (net_fault_from >= 0 && cycle == net_fault_from) begin
       force dut.net_lanes[3] = 1'b1;
     end
@@ -616,11 +661,15 @@ module perm_bench #(
           count = $fscanf(fd, "%d %d %d %d %d", field[0], field[1], field[2], field[3], field[4]);
           case (field[0])
             1: begin
-              lane_fault_from = cycle + field[1];
-              lane_fault_until = cycle + field[1] + 40;
-              fault_lane = field[2];
-              fault_unit = field[3];
-              fault_select = field[4];
+              if (field[2] >= UPSET_LANES || field[3] > 1) begin
+                $display("FAIL no upset task for lane %0d unit %0d", field[2], field[3]);
+                errors = errors + 1;
+              end
+              upset_delay = field[1];
+              upset_lane  = field[2];
+              upset_unit  = field[3];
+              upset_point = field[4];
+              ->upset_request;
             end
             2: wr_fault_at = wr_count + field[1];
             3: xlt_fault_at = xlt_answers + xlt_count + field[1];

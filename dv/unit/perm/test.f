@@ -1,6 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/perm
-+define+LMF_FAULT_INJECT
++incdir+dv/upset
 rtl/common/lmf_res127.v
 rtl/common/lmf_modsub.v
 rtl/common/lmf_fifo.v
