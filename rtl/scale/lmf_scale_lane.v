@@ -2,13 +2,8 @@
 `include "lmf_defs.vh"
 
 module lmf_scale_lane (
-    input  wire        clk,
-    input  wire        rst_n,
-`ifdef LMF_FAULT_INJECT
-    input  wire        fault_en,
-    input  wire [15:0] fault_select,
-    output wire [15:0] fault_count,
-`endif
+    input wire clk,
+    input wire rst_n,
 
     input wire                   in_valid,
     input wire [`LMF_LANE_W-1:0] in_word,   // {poison, residue, x}
@@ -63,24 +58,6 @@ module lmf_scale_lane (
   // OUTPUT SELECT, the reduced quotient for any other code
   localparam [1:0] OUT_REM = 2'd1;
   localparam [1:0] OUT_DIGIT = 2'd2;
-
-  // FAULT INJECTION LAYOUT (a few registers on each path)
-  localparam FLIP_QUOT_ESTIMATE = 0;
-  localparam FLIP_REM = FLIP_QUOT_ESTIMATE + WORD_W;
-  localparam FLIP_K = FLIP_REM + REM_W;
-  localparam FLIP_REDUCED = FLIP_K + K_W;
-  localparam FLIP_DIGIT = FLIP_REDUCED + REM_W;
-  localparam FLIP_STORED = FLIP_DIGIT + WORD_W;
-  localparam FAULT_BITS = FLIP_STORED + WORD_W;
-
-  wire [FAULT_BITS-1:0] flip;
-
-`ifdef LMF_FAULT_INJECT
-  assign flip = fault_en ? ({{(FAULT_BITS - 1) {1'b0}}, 1'b1} << fault_select) : {FAULT_BITS{1'b0}};
-  assign fault_count = FAULT_BITS[15:0];
-`else
-  assign flip = {FAULT_BITS{1'b0}};
-`endif
 
   // VALID, POISON AND ERROR CHAINS
   reg  [LATENCY:1] valid_reg;
@@ -214,7 +191,7 @@ module lmf_scale_lane (
       + {{(FULL_W - P_W - WORD_W) {1'b0}}, row_sum_reg[2], {WORD_W{1'b0}}};
 
   always @(posedge clk) begin
-    quot_estimate_reg[6] <= full_product[2*WORD_W+:WORD_W] ^ flip[FLIP_QUOT_ESTIMATE+:WORD_W];
+    quot_estimate_reg[6] <= full_product[2*WORD_W+:WORD_W];
     y_low_reg[6] <= y_low_reg[5];
   end
 
@@ -264,7 +241,7 @@ module lmf_scale_lane (
   assign rem_over = !rem_minus_q[REM_W];
 
   always @(posedge clk) begin
-    rem_reg <= (rem_over ? rem_minus_q[REM_W-1:0] : rem_estimate_reg) ^ flip[FLIP_REM+:REM_W];
+    rem_reg <= (rem_over ? rem_minus_q[REM_W-1:0] : rem_estimate_reg);
     quot_reg[9] <= quot_estimate_reg[8] + {{(WORD_W - 1) {1'b0}}, rem_over};
   end
 
@@ -349,8 +326,8 @@ module lmf_scale_lane (
   assign digit_mask = ~({WORD_W{1'b1}} << c10_b);
 
   always @(posedge clk) begin
-    k_reg <= qm_sum[WORD_W+:K_W] ^ flip[FLIP_K+:K_W];
-    digit_reg <= ((window_reg >> c10_shift) & digit_mask) ^ flip[FLIP_DIGIT+:WORD_W];
+    k_reg <= qm_sum[WORD_W+:K_W];
+    digit_reg <= ((window_reg >> c10_shift) & digit_mask);
     high_reg <= window_reg >> (c10_shift + c10_b);
     low_reg <= window_reg & ~({WORD_W{1'b1}} << c10_shift);
     window_predicted_reg <= window_predicted;
@@ -430,7 +407,7 @@ module lmf_scale_lane (
   always @(posedge clk) begin
     kq_part_reg[0] <= {{(HALF_W + 3) {1'b0}}, k_reg} * {{HALF_W{1'b0}}, c11_q[HALF_W-1:0]};
     kq_part_reg[1] <= {{(HALF_W + 3) {1'b0}}, k_reg} * {{HALF_W{1'b0}}, c11_q[WORD_W-1:HALF_W]};
-    stored_reg <= stored_next ^ flip[FLIP_STORED+:WORD_W];
+    stored_reg <= stored_next;
     stored_pred_reg <= stored_pred;
     k_late_reg[12] <= k_reg;
     quot_late_reg <= quot_reg[11];
@@ -477,8 +454,7 @@ module lmf_scale_lane (
   assign reduced_over = !reduced_minus_q[REM_W];
 
   always @(posedge clk) begin
-    reduced_reg <= (reduced_over ? reduced_minus_q[REM_W-1:0] : reduced_estimate_reg)
-        ^ flip[FLIP_REDUCED+:REM_W];
+    reduced_reg <= (reduced_over ? reduced_minus_q[REM_W-1:0] : reduced_estimate_reg);
     k_final_reg <= k_late_reg[13] + {{(K_W - 1) {1'b0}}, reduced_over};
   end
 

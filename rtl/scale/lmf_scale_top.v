@@ -4,13 +4,8 @@
 module lmf_scale_top #(
     parameter LANES = 256
 ) (
-    input wire                         clk,
-    input wire                         rst_n,
-`ifdef LMF_FAULT_INJECT
-    input wire                         fault_en,
-    input wire [$clog2(LANES / 4)-1:0] fault_lane,
-    input wire [                 15:0] fault_select,
-`endif
+    input wire clk,
+    input wire rst_n,
 
     // issue and completion
     input  wire                     iss_valid,
@@ -572,17 +567,9 @@ module lmf_scale_top #(
         endcase
       end
 
-`ifdef LMF_FAULT_INJECT
-      wire [15:0] lane_fault_count;
-`endif
       lmf_scale_lane u_lane (
           .clk              (clk),
           .rst_n            (rst_n),
-`ifdef LMF_FAULT_INJECT
-          .fault_en         (fault_en && (fault_lane == lane)),
-          .fault_select     (fault_select),
-          .fault_count      (lane_fault_count),
-`endif
           .in_valid         (feed),
           .in_word          (in_word),
           .c1_imm           (slot_imm[pipe_slot_reg[1]*WORD_W+:WORD_W]),

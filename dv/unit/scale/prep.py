@@ -223,8 +223,9 @@ def unit_script(outdir, name, full):
     s.run("DECOMP", p, logn, 152, 5, cnt=1, imm=gadget(5, 2))
 
     # FORCED RESIDUE FAILURES AND REISSUE
-    # Bits 0-31 are the quotient estimate, 32-64 the remainder, 65-77 k, 78-110 the reduced
-    # quotient, 111-142 the digit field and 143-174 the signed digit.
+    # Each upset flips one bit of the first live word to reach the register. Points 0-31 are the
+    # quotient estimate, 32-64 the remainder, 65-77 k, 78-110 the reduced quotient, 111-142 the
+    # digit field and 143-174 the signed digit.
     faults = [("QREM", 3, 1, 99991), ("RDIV", 80, 0, 5555), ("DECOMP", 120, 1, gadget(5, 2)),
               ("DECOMP", 150, 1, gadget(5, 2))]
     if not full:
@@ -233,7 +234,7 @@ def unit_script(outdir, name, full):
         for limb in range(cnt + 1):
             s.handle(160 + limb, logn)
         tag = s.issue(op, p, logn, 160, 0, cnt=cnt, imm=imm)
-        s.emit(C_FAULT, 1, 0, select, 40, 30)
+        s.emit(C_FAULT, 1, select, 40)
         s.emit(C_WAIT, tag, ST_RESIDUE)
         s.model(op, p, logn, 160, 0, cnt=cnt, imm=imm)
         s.issue(op, p, logn, 160, 0, cnt=cnt, imm=imm, tag=tag, retry=1)

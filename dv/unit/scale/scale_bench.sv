@@ -66,21 +66,12 @@ module scale_bench #(
   reg                                     kill_valid = 1'b0;
   reg  [                  `LMF_CTX_W-1:0] kill_ctx = '0;
   wire                                    kill_ack;
-  reg                                     fault_en = 1'b0;
-  reg  [           $clog2(LANES/4)-1:0]   fault_lane = '0;
-  reg                                     fault_unit = 1'b0;
-  reg  [                            15:0] fault_select = '0;
 
   lmf_scale_top #(
       .LANES(LANES)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
-`ifdef LMF_FAULT_INJECT
-      .fault_en        (fault_en),
-      .fault_lane      (fault_lane),
-      .fault_select    (fault_select),
-`endif
       .iss_valid       (iss_valid),
       .iss_ready       (iss_ready),
       .iss_uop         (iss_uop),
@@ -438,17 +429,44 @@ module scale_bench #(
     kill_valid = 1'b0;
   endtask
 
-  task automatic inject_fault(input integer lane, input integer unit, input integer select,
-                              input integer delay, input integer length);
-    wait_cycles(delay);
-    @(negedge clk);
-    fault_lane = lane;
-    fault_unit = unit;
-    fault_select = select;
-    fault_en = 1'b1;
-    wait_cycles(length);
-    @(negedge clk);
-    fault_en = 1'b0;
+  // UPSETS
+  // A request flips one point of a worker lane once a live word reaches it.
+  localparam WORKERS = LANES / 4;
+
+  event upset_request;
+  event upset_done;
+  integer upset_lane;
+  integer upset_point;
+
+  genvar upset_index;
+  generate
+    for (upset_index = 0; upset_index < WORKERS; upset_index = upset_index + 1) begin : g_upset
+`define UPSET_TARGET dut.g_lane[upset_index].u_lane
+`include "lmf_scale_lane_upset.svh"
+`undef UPSET_TARGET
+      always @(upset_request) begin
+        if (upset_lane == upset_index) begin
+          upset(upset_point, 1'b1);
+          ->upset_done;
+        end
+      end
+    end
+  endgenerate
+
+  task automatic inject_upset(input integer lane, input integer point, input integer delay);
+    begin
+      wait_cycles(delay);
+      @(negedge clk);
+      if (lane >= WORKERS) begin
+        $display("FAIL no worker lane %0d for an upset", lane);
+        errors = errors + 1;
+      end else begin
+        upset_lane = lane;
+        upset_point = point;
+        ->upset_request;
+        @(upset_done);
+      end
+    end
   endtask
 
   task automatic reset_after(input integer delay);
@@ -512,13 +530,8 @@ module scale_bench #(
           kill_after(field[0], field[1]);
         end
         C_FAULT: begin
-          for (int index = 0; index < 5; index++) count = $fscanf(fd, "%d", field[index]);
-`ifdef LMF_FAULT_INJECT
-          inject_fault(field[0], field[1], field[2], field[3], field[4]);
-`else
-          $display("FAIL fault injection needs LMF_FAULT_INJECT");
-          errors = errors + 1;
-`endif
+          count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
+          inject_upset(field[0], field[1], field[2]);
         end
         C_WRERR: begin
           count = $fscanf(fd, "%d", field[0]);

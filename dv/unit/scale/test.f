@@ -1,5 +1,5 @@
 +incdir+rtl/include
-+define+LMF_FAULT_INJECT
++incdir+dv/upset
 rtl/common/lmf_res127.v
 rtl/common/lmf_fifo.v
 rtl/mau/lmf_mau_rowq.v
