@@ -49,7 +49,6 @@ module lmf_spm_slice #(
   wire [CODE_W-1:0] clean_code;
   wire [CODE_W-1:0] write_code;
   wire [CODE_W-1:0] ram_rdata;
-  wire [CODE_W-1:0] fault_flip;
   wire [DATA_W-1:0] corrected_data;
   wire [ RES_W-1:0] corrected_residue;
   wire              single_error;
@@ -138,48 +137,11 @@ module lmf_spm_slice #(
     end
   end
 
-`ifdef LMF_FAULT_INJECT
-  // FAULT INJECTION
-  // Test only. inject_fault flips bits of one stored word, seen on every read of it until the
-  // word is written again or the slice is reset, as a real upset would be.
-  integer              fault_count;
-  integer              fault_cleared_reg;
-  reg     [ADDR_W-1:0] fault_addr;
-  reg     [CODE_W-1:0] fault_mask;
-  reg                  fault_hit_reg;
-  wire                 fault_armed;
-
-  initial fault_count = 0;
-
-  task inject_fault;
-    input [ADDR_W-1:0] addr;
-    input [CODE_W-1:0] mask;
-    begin
-      fault_addr  = addr;
-      fault_mask  = mask;
-      fault_count = fault_count + 1;
-    end
-  endtask
-
-  assign fault_armed = (fault_count != fault_cleared_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n || (ram_we && (request_addr_reg == fault_addr))) begin
-      fault_cleared_reg <= fault_count;
-    end
-    fault_hit_reg <= rst_n && fault_armed && ram_en && !ram_we && (request_addr_reg == fault_addr);
-  end
-
-  assign fault_flip = fault_hit_reg ? fault_mask : {CODE_W{1'b0}};
-`else
-  assign fault_flip = {CODE_W{1'b0}};
-`endif
-
   // DECODE AND RESIDUE
   // The residue is formed from the corrected word in the decoder's own cycle, so no register
   // holds corrected data without its residue.
   lmf_secded_dec u_dec (
-      .code  (ram_rdata ^ fault_flip),
+      .code  (ram_rdata),
       .data  (corrected_data),
       .single(single_error),
       .double(double_error)

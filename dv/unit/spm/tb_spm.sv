@@ -149,8 +149,10 @@ module tb_spm #(
     residue_of = value % 127;
   endfunction
 
-  // FAULT INJECTION
-  // Each slice holds one injected upset at a time. The hooks exist only under LMF_FAULT_INJECT.
+  // UPSETS
+  // Each slice holds one upset at a time, flipped into the word stored in its RAM. The upset stays
+  // armed until the word is written again or the slice is reset, since the scrubber's init then
+  // rewrites every row. A hit is a read of the upset word, seen in the decoder's cycle.
   reg inject_toggle = 1'b0;
   integer inject_lane;
   integer inject_bank;
@@ -161,21 +163,50 @@ module tb_spm #(
   reg [LANES*BANKS-1:0] injected_slices;
   wire [LANES*BANKS-1:0] slice_single_hit;
 
+  `define SPM_SLICE dut.g_lane[gl].u_lane.g_bank[gb].u_slice
+  `define SPM_MACRO `SPM_SLICE.u_ram.g_macros.g_bank[0].g_slice[0].g_2048x39.u_macro
   genvar gl, gb;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
       for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
-        always @(inject_toggle) begin
-          if (inject_lane == gl && inject_bank == gb) begin
-            dut.g_lane[gl].u_lane.g_bank[gb].u_slice.inject_fault(inject_page, inject_mask);
+        reg armed = 1'b0;
+        reg hit_reg = 1'b0;
+        reg [PAGE_W-1:0] upset_page;
+
+        // The slice RAM is held in flops up to 4,096 bits and in one fakeram7_2048x39 above that.
+        if (PAGES * CODE_W <= 4096) begin : g_flops
+          always @(inject_toggle) begin
+            if (inject_lane == gl && inject_bank == gb) begin
+              upset_page = inject_page;
+              armed = 1'b1;
+              `SPM_SLICE.u_ram.g_flops.memory[inject_page] =
+                  `SPM_SLICE.u_ram.g_flops.memory[inject_page] ^ inject_mask;
+            end
+          end
+        end else begin : g_macro
+          always @(inject_toggle) begin
+            if (inject_lane == gl && inject_bank == gb) begin
+              upset_page = inject_page;
+              armed = 1'b1;
+              `SPM_MACRO.memory[inject_page] = `SPM_MACRO.memory[inject_page] ^ inject_mask;
+            end
           end
         end
-        assign slice_armed[gl*BANKS+gb] = dut.g_lane[gl].u_lane.g_bank[gb].u_slice.fault_armed;
-        assign slice_single_hit[gl*BANKS+gb] =
-            dut.g_lane[gl].u_lane.g_bank[gb].u_slice.fault_hit_reg && (slice_kind[gl*BANKS+gb] == 2'd1);
+
+        always @(posedge clk) begin
+          hit_reg <= rst_n && armed && `SPM_SLICE.ram_en && !`SPM_SLICE.ram_we
+              && (`SPM_SLICE.request_addr_reg == upset_page);
+          if (!rst_n || (`SPM_SLICE.ram_we && (`SPM_SLICE.request_addr_reg == upset_page)))
+            armed <= 1'b0;
+        end
+
+        assign slice_armed[gl*BANKS+gb] = armed;
+        assign slice_single_hit[gl*BANKS+gb] = hit_reg && (slice_kind[gl*BANKS+gb] == 2'd1);
       end
     end
   endgenerate
+  `undef SPM_MACRO
+  `undef SPM_SLICE
 
   function integer armed_count(input integer unused);
     integer index;

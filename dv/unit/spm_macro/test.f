@@ -1,5 +1,4 @@
 +incdir+rtl/include
-+define+LMF_FAULT_INJECT
 rtl/common/macros/fakeram7_2048x39.v
 rtl/common/lmf_secded_enc.v
 rtl/common/lmf_secded_dec.v
