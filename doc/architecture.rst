@@ -948,28 +948,12 @@ residue no longer matches, which the next consumer catches (the operand check of
 the prediction of the next adder, or the scratchpad write port). A single-bit upset can never
 keep the residue, because 2^k is never a multiple of 127.
 
-Fault injection (test only)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Upsets in test
+~~~~~~~~~~~~~~
 
-With ``LMF_FAULT_INJECT`` defined, each module has three more ports. They are absent from every
-shipped build.
-
-==================  =========  =====  ========================================================
-Port                Direction  Width  Description
-==================  =========  =====  ========================================================
-``fault_en``        input      1      flip the selected bit at the next clock edge
-``fault_select``    input      16     bit to flip, 0 to ``fault_count`` - 1
-``fault_unit``      input      3, 5   butterflies only, the inner unit to target
-``fault_count``     output     16     number of selectable bits
-==================  =========  =====  ========================================================
-
-``fault_select`` indexes one flat list of every register bit of the module, plus the correction
-select of each adder and of the lane (a combinational bit, flipped for the cycle). The selected
-bit is XORed into the register input, so the register holds the flipped value for exactly one
-cycle. In the lane, bits 0 to 31 are the ``in_a`` input register. In ``lmf_bfly_r2``,
-``fault_unit`` picks the first adder (0), first subtractor (1), multiplier (2), second adder (3)
-or second subtractor (4). In ``lmf_bfly_r4``, ``fault_unit[4:3]`` picks the radix-2 instance
-(first layer 0 and 1, second layer 2 and 3) and ``fault_unit[2:0]`` the unit within it.
+The four modules have no test ports. Unit tests flip their registers by hierarchical name from
+the testbench, as described under Upsets in the top-level verification note, so the shipped and
+the tested RTL are the same.
 
 Banked scratchpad
 -----------------
@@ -1201,9 +1185,8 @@ latency, write-check failures, poison written and read back, per-lane pages, the
 the scrubber starvation bound, init zeroing of every word, single upsets (corrected data and
 ``spm_evt_corrected``) and double upsets (poison, ``scrub_err_valid`` and page), patrol write-back,
 write-backs racing a port write at 1 to 6 cycles after the patrol read, and resets in mid-traffic and
-during init with requests waiting in the first cycle after reset. Upsets are injected with the
-test-only define ``LMF_FAULT_INJECT``, under which each slice can flip bits of one stored word until
-that word is written again.
+during init with requests waiting in the first cycle after reset. The testbench injects an upset by
+flipping bits of one word in a slice RAM, and tracks it until that word is written again.
 
 The following are not covered:
 

@@ -316,6 +316,255 @@ The following top-level tests have not landed:
 - every procedure command other than ``EXT_PRODUCT``, whose microcode has not been written;
 - ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` at the top level.
 
+Upsets
+------
+
+We test the residue, range, valid-pair, parity and SECDED checks by flipping stored bits from the
+testbench. The RTL has no test ports, defines or flip vectors, so the tested RTL is the shipped
+RTL. An upset models a single-event upset. One stored bit is inverted once, just after a rising
+edge, and the logic then runs on from the wrong value. The testbench does this with a procedural
+assignment to one bit of the register by its hierarchical name, which Verilator 5.052 and Icarus 13
+both run.
+
+The correction select of each adder, subtractor and multiplier is a net. The testbench forces it to
+its complement for the one rising edge that samples it, then releases it. Icarus 13 cannot force one
+bit of a vector net, so only whole nets are forced. A scratchpad upset flips one or two bits of a
+word in the slice RAM (the flop array or the ``fakeram7_2048x39`` model) and stays until the word is
+written again. After a reset the init pass rewrites every row.
+
+The tasks live in ``dv/upset/``, one include file per module. Each numbers the upset points of its
+module in the order of the tables below (every register bit of the arithmetic modules, a few
+registers on each path of the scaling lane) and flips one point, either at the next edge or once a
+live word has reached the register's stage. The bound checkers of the multiplier lane, the adder,
+the subtractor and both butterflies have a counter ``upsets``. The testbench increments it when it
+flips a bit inside that module, and the checker then stops comparing until a full pipeline of clean
+cycles has passed.
+
+Results
+~~~~~~~
+
+An upset is detected when the unit raises its error with the word, or when the word leaves with a
+residue that no longer matches, which the next consumer or the write port catches. It is masked when
+every output in its window matches the model with no error. The benches leave 15 percent of cycles
+empty, and a flip in an empty stage is masked. An upset is silent when a wrong word leaves without
+either sign, and every silent upset fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - simulator
+     - upsets
+     - detected (error, carried residue)
+     - masked
+     - silent
+   * - ``modmul``, every point of the lane twice
+     - Verilator
+     - 2,872
+     - 2,403 (2,337, 66)
+     - 469
+     - 0
+   * - ``modmul``
+     - Icarus
+     - 2,872
+     - 2,382 (2,312, 70)
+     - 490
+     - 0
+   * - ``modadd``, every point of four units eight times
+     - Verilator
+     - 3,376
+     - 2,469 (1,415, 1,054)
+     - 907
+     - 0
+   * - ``modadd``
+     - Icarus
+     - 3,376
+     - 2,484 (1,415, 1,069)
+     - 892
+     - 0
+   * - ``bfly``, sampled points of the 22 units of a radix-4 butterfly
+     - Verilator
+     - 1,100
+     - 843 (792, 51)
+     - 257
+     - 0
+   * - ``bfly``
+     - Icarus
+     - 132
+     - 90 (86, 4)
+     - 42
+     - 0
+
+Icarus gives the same counts as the earlier build of these tests with flip vectors in the RTL. The
+operand check of the lane is also tested alone: with ``b`` = 127, whose residue is 0, each of the 32
+bits of the ``a`` register is flipped and every flip is detected.
+
+The scratchpad tests (``spm``, ``spm_macro``) check every single upset for corrected data and
+``spm_evt_corrected`` and every double upset for poison and a scrubber report. In Verilator ``spm``
+injects 188 single and 179 double upsets. The unit tests ``mau``, ``scale`` and ``perm`` force
+directed upsets on a live word (the multiplier's ``a`` register and ``T``, the adder's result, the
+scaling lane's quotient estimate, reduced quotient, digit and signed digit, both subtractors of the
+permutation lane) and check the residue failure and a clean reissue. ``perm`` also holds one lane of
+its network stuck for 40 cycles.
+
+Fault sites
+~~~~~~~~~~~
+
+These are the sites that a top-level fault campaign forces. Paths are given below the unit's
+instance in ``lmf_top``, with ``i`` for a lane or unit index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instance of a checked module
+     - module
+   * - ``u_mau``
+     - ``g_lane[i].u_lane.u_mul``
+     - ``lmf_modmul_lane``
+   * - ``u_mau``
+     - ``g_lane[i].u_lane.u_add``
+     - ``lmf_modadd``, one stage
+   * - ``u_ntt``
+     - ``u_core.g_unit[i].u_first.u_bfly``, ``u_core.g_unit[i].u_second.u_bfly``
+     - ``lmf_bfly_r2`` with its input register and two-stage adders, holding ``u_add_first``,
+       ``u_sub_first``, ``u_mul``, ``u_add_second`` and ``u_sub_second``
+   * - ``u_ntt``
+     - ``u_twmul.g_mul[i].u_mul``, ``u_twl.u_iota_mul``
+     - ``lmf_modmul_lane``
+   * - ``u_perm``
+     - ``u_comb.g_lane[i].u_negate``, ``u_comb.g_lane[i].u_subtract``
+     - ``lmf_modsub``, one stage
+   * - ``u_scale``
+     - ``g_lane[i].u_lane``
+     - ``lmf_scale_lane``
+   * - ``u_spm``
+     - ``g_lane[i].u_lane.g_bank[b].u_slice``
+     - ``lmf_spm_slice``
+
+Registers of ``lmf_modmul_lane``, in point order. Index ranges are pipeline stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register or net
+     - width
+     - check expected to catch an upset
+   * - ``a_reg``, ``a_res_reg``, ``b_reg``, ``b_res_reg``
+     - 32, 7, 32, 7
+     - operand check of the multiplier
+   * - ``q_reg[1:8]``, ``q_res_reg[1:8]``
+     - 32, 7
+     - modulus check against the residue taken at the port
+   * - ``qinv_reg[1:3]``
+     - 32
+     - low half of T + m q not zero
+   * - ``ab_part_reg[0:3]``, ``res_ab_reg[2:6]``, ``t_reg[3:5]``
+     - 32, 7, 64
+     - residue identity of the multiplier, and the low-half check for the low bits of T
+   * - ``m_low_reg``, ``m_cross_reg[0:1]``, ``m_reg``
+     - 32, 16, 32
+     - low-half check or residue identity
+   * - ``mq_part_reg[0:3]``, ``partial_sum_reg``, ``res_mq_reg``, ``u_reg``, ``res_sum_reg``
+     - 32, 65, 7, 33, 7
+     - residue identity or low-half check
+   * - ``select`` (net)
+     - 1
+     - range check of the result
+   * - ``result_reg``, ``pred_res_reg``
+     - 33, 7
+     - result residue check and range check
+   * - ``p_reg``, ``p_res_reg``
+     - 32, 7
+     - carried residue, checked by the next adder or the write-port recheck
+   * - ``err_reg[2:9]``
+     - 1
+     - a set bit reports a residue failure
+   * - ``meta_reg[1:9]``, ``parity_reg[1:9]``
+     - ``META_WIDTH``, 1
+     - meta parity
+   * - ``valid_reg[1:9]``, ``shadow_reg[1:9]``
+     - 1
+     - valid pair compare
+
+Registers of ``lmf_modadd`` and ``lmf_modsub``, in point order. The middle registers exist only with
+two stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register or net
+     - width
+     - check expected to catch an upset
+   * - ``select`` (net)
+     - 1
+     - range check (adder correction bit)
+   * - ``g_middle.result_mid_reg``, ``g_middle.pred_res_mid_reg``, ``g_middle.q_mid_reg``
+     - 33, 7, 32
+     - result residue check and range check
+   * - ``result_reg``, ``result_res_reg``
+     - 32, 7
+     - carried residue, checked by the next unit or the write-port recheck
+   * - ``err_reg``
+     - 1
+     - a set bit reports a residue failure
+   * - ``meta_reg[1:STAGES]``, ``parity_reg``
+     - ``META_WIDTH``, 1
+     - meta parity
+   * - ``valid_reg``, ``shadow_reg``
+     - 1
+     - valid pair compare
+
+The input register of ``lmf_bfly_r2`` (``g_input``) holds ``valid_reg``, ``shadow_reg``,
+``parity_reg``, ``mode_reg``, ``a_reg``, ``a_res_reg``, ``b_reg``, ``b_res_reg``, ``w_reg``,
+``w_res_reg``, ``q_reg``, ``qinv_reg`` and ``meta_reg``, in that point order. The data words and
+their residues are caught by the residue checks of the first adder, subtractor and multiplier, the
+valid pair by its compare, and the mode, q, qinv and meta fields by the input parity bit.
+
+The scaling lane (``lmf_scale_lane``) has points in ``quot_estimate_reg[6]`` (32 bits),
+``rem_reg`` (33), ``k_reg`` (13), ``reduced_reg`` (33), ``digit_reg`` (32) and ``stored_reg`` (32),
+in that order. Its quotient identities, digit check and range checks catch them.
+
+Registers after the last arithmetic check carry each word with its residue to the scratchpad, where
+the write-port recheck catches an upset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - register
+     - width
+     - check expected to catch an upset
+   * - ``u_mau``
+     - ``u_result.u_queue.g_word[i].u_slice.g_flops.entries[0:15]``, the product's phase-skew delay
+     - 40
+     - write-port recheck
+   * - ``u_scale``
+     - ``u_result.u_queue.g_word[i].u_slice.g_flops.entries[0:7]``
+     - 40
+     - write-port recheck
+   * - ``u_ntt``
+     - ``u_wbuf.g_entry[0:31].data_reg``, ``u_wbuf.out_data_reg``, the output assembly
+     - 40 per lane
+     - write-port recheck
+   * - ``u_perm``
+     - ``u_stage.front_lanes_reg``, ``u_stage.g_place[i].row_reg``, ``u_net.lanes_reg``,
+       ``u_rot.lanes_reg``, the permutation network
+     - 40 per lane, with the lane's tag in ``u_stage`` and ``u_net``
+     - residue check of the subtractors in ``u_comb``, then the write-port recheck
+   * - ``u_perm``
+     - ``u_wbuf.g_entry[0:11].row_reg``
+     - 40 per lane, with bank and pages
+     - write-port recheck
+   * - ``u_spm``
+     - ``g_lane[i].u_lane.g_bank[b].u_slice.out_data_reg``
+     - 40
+     - operand check of the consumer, or the write-port recheck
+
+The scratchpad word itself is held in ``g_lane[i].u_lane.g_bank[b].u_slice.u_ram`` (39 bits, in
+``g_flops.memory`` below 4,096 bits and in ``g_macros.g_bank[0].g_slice[0].g_2048x39.u_macro.memory``
+at full size). SECDED corrects one flipped bit and poisons the word on two.
+
 Mutation testing
 ----------------
 
@@ -350,7 +599,7 @@ Drawing
 ``dv/scripts/mutants_draw.sh COUNT`` appends COUNT rows and never rewrites a row. Candidate lines are
 taken from every ``rtl/<unit>/*.v`` file, including ``rtl/common/`` but not its macro models. Blank
 lines, comments, declarations, ``begin``/``end`` scaffolding, loop headers, reset branches and code
-under ``ifdef`` (fault injection) are left out, as is every line that no operator can change. A line
+under ``ifdef`` are left out, as is every line that no operator can change. A line
 is counted as control logic when it names state, a handshake, a counter or pointer, a credit, an
 arbiter grant, a kill or an error, and as datapath otherwise. Half of the rows are drawn from each
 class with ``shuf`` on a random stream keyed by ``MUTANT_SEED`` (default ``lomami-fhe``), the class

@@ -155,7 +155,7 @@ for name in files:
         if stripped.startswith("/*"):
             in_block_comment = "*/" not in stripped
             continue
-        # Code under `ifdef is fault injection or checking support, not shipped function.
+        # Code under `ifdef is checking support, not shipped function.
         if re.match(r"`(ifdef|ifndef)\b", stripped):
             conditional += 1
             continue
