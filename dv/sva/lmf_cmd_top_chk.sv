@@ -6,7 +6,7 @@ module lmf_cmd_top_chk (
     input logic [ 15:0] cmd_ctx_idle,
     input logic         disp_valid,
     input logic         disp_ready,
-    input logic [327:0] disp_uop,
+    input logic [355:0] disp_uop,
     input logic [ 15:0] sb_ctx_credit,
     input logic         kill_valid,
     input logic [  3:0] kill_ctx,

@@ -8,7 +8,7 @@ module lmf_mmu_top_chk #(
     input logic               bind_valid,
     input logic               bind_ready,
     input logic [        4:0] bind_tag,
-    input logic [      327:0] bind_uop,
+    input logic [      355:0] bind_uop,
     input logic               bind_err,
     input logic               rsv_req_valid,
     input logic               rsv_req_ready,

@@ -4,12 +4,12 @@ module lmf_sb_top_chk (
     input logic          rst_n,
     input logic          disp_valid,
     input logic          disp_ready,
-    input logic [ 327:0] disp_uop,
+    input logic [ 355:0] disp_uop,
     input logic [  15:0] sb_ctx_credit,
     input logic [  15:0] sb_ctx_empty,
     input logic [   5:0] iss_valid,
     input logic [   5:0] iss_ready,
-    input logic [1967:0] iss_uop,
+    input logic [2135:0] iss_uop,
     input logic [  29:0] iss_tag,
     input logic [   5:0] iss_retry,
     input logic [   5:0] cpl_valid,
@@ -17,7 +17,7 @@ module lmf_sb_top_chk (
     input logic          bind_valid,
     input logic          bind_ready,
     input logic [   4:0] bind_tag,
-    input logic [ 327:0] bind_uop,
+    input logic [ 355:0] bind_uop,
     input logic          bind_err,
     input logic          rsv_req_valid,
     input logic          rsv_req_ready,
@@ -72,7 +72,7 @@ module lmf_sb_top_chk (
       a_iss_hold :
       assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] && !iss_ready[p] |=>
           iss_valid[p] && $stable(
-          {iss_uop[p*328+:328], iss_tag[p*5+:5], iss_retry[p]}
+          {iss_uop[p*356+:356], iss_tag[p*5+:5], iss_retry[p]}
       ))
       else $error("issue %0d dropped or changed", p);
     end

@@ -1,6 +1,7 @@
 // top: lmf_cmd_top
 +incdir+rtl/include
 +incdir+rtl/cmd
+rtl/common/lmf_res127.v
 rtl/common/lmf_secded_enc.v
 rtl/common/lmf_secded_dec.v
 rtl/common/lmf_rr_arb.v

@@ -31,6 +31,8 @@ module lmf_cmd_check #(
     input wire [`LMF_CMD_X_VALUE_W-1:0] p4_addr_index,
     input wire [    `LMF_CMD_SRC_W-1:0] p4_cnst_source,
     input wire [       `LMF_WORD_W-1:0] p4_cnst_value,
+    input wire [        `LMF_RES_W-1:0] p4_cnst_res,
+    input wire [        `LMF_RES_W-1:0] p4_imm_res,
     // Base log and levels of the job header are used only by the expansion stages.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [    `LMF_CMD_HDR_W-1:0] p4_job,
@@ -187,6 +189,11 @@ module lmf_cmd_check #(
   wire [   ADDR_W-1:0] prm_twf;
   wire [   ADDR_W-1:0] prm_twi;
   reg  [   WORD_W-1:0] cnst;
+  reg  [ `LMF_RES_W-1:0] cnst_res;
+  wire [ `LMF_RES_W-1:0] q_res;
+  wire [ `LMF_RES_W-1:0] mu_res;
+  wire [ `LMF_RES_W-1:0] r2_res;
+  wire [ `LMF_RES_W-1:0] ninv_res;
 
   assign prm_q = prm_words[`LMF_CMD_PRM_Q*WORD_W+:WORD_W];
   assign prm_qinv = prm_words[`LMF_CMD_PRM_QINV*WORD_W+:WORD_W];
@@ -204,15 +211,57 @@ module lmf_cmd_check #(
     prm_words[`LMF_CMD_PRM_TWI_LO*WORD_W+:WORD_W]
   };
 
+  // RESIDUES OF THE PRIME CONSTANTS
+  // They are formed from the decoder outputs of the parameter RAM and travel with the
+  // micro-operation to the unit that uses the constant.
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_q_res (
+      .value  (prm_q),
+      .residue(q_res)
+  );
+
+  lmf_res127 #(
+      .WIDTH(`LMF_MU_W)
+  ) u_mu_res (
+      .value  (prm_mu),
+      .residue(mu_res)
+  );
+
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_r2_res (
+      .value  (prm_r2),
+      .residue(r2_res)
+  );
+
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_ninv_res (
+      .value  (prm_ninv),
+      .residue(ninv_res)
+  );
+
   always @* begin
     cnst = {WORD_W{1'b0}};
+    cnst_res = {`LMF_RES_W{1'b0}};
     if (twiddle) begin
       cnst = inverse ? prm_ninv : {WORD_W{1'b0}};
+      cnst_res = inverse ? ninv_res : {`LMF_RES_W{1'b0}};
     end else if (use_cnst) begin
       case (p4_cnst_source)
-        `LMF_CMD_SRC_NINV: cnst = prm_ninv;
-        `LMF_CMD_SRC_R2: cnst = prm_r2;
-        default: cnst = p4_cnst_value;
+        `LMF_CMD_SRC_NINV: begin
+          cnst = prm_ninv;
+          cnst_res = ninv_res;
+        end
+        `LMF_CMD_SRC_R2: begin
+          cnst = prm_r2;
+          cnst_res = r2_res;
+        end
+        default: begin
+          cnst = p4_cnst_value;
+          cnst_res = p4_cnst_res;
+        end
       endcase
     end
   end
@@ -235,9 +284,13 @@ module lmf_cmd_check #(
       `LMF_UOP_Q(uop) = prm_q;
       `LMF_UOP_QINV(uop) = prm_qinv;
       `LMF_UOP_MU(uop) = prm_mu;
+      `LMF_UOP_QRES(uop) = q_res;
+      `LMF_UOP_MRES(uop) = mu_res;
     end
     `LMF_UOP_CNST(uop) = cnst;
+    `LMF_UOP_CRES(uop) = cnst_res;
     `LMF_UOP_IMM(uop) = use_imm ? p4_imm : {WORD_W{1'b0}};
+    `LMF_UOP_IRES(uop) = use_imm ? p4_imm_res : {`LMF_RES_W{1'b0}};
     `LMF_UOP_STRIDE(uop) = host_op ? p4_stride : {WORD_W{1'b0}};
   end
 

@@ -59,6 +59,8 @@ module lmf_cmd_expand (
     output reg [`LMF_CMD_X_VALUE_W-1:0] p4_addr_index,    // signed
     output reg [    `LMF_CMD_SRC_W-1:0] p4_cnst_source,
     output reg [       `LMF_WORD_W-1:0] p4_cnst_value,
+    output reg [        `LMF_RES_W-1:0] p4_cnst_res,
+    output reg [        `LMF_RES_W-1:0] p4_imm_res,
     output reg [    `LMF_CMD_HDR_W-1:0] p4_job
 );
 
@@ -123,6 +125,31 @@ module lmf_cmd_expand (
     end
   endgenerate
 
+  // Residues of the words that can become CNST are formed from the decoder outputs, so the
+  // constant is never held without its residue.
+  wire [3*`LMF_RES_W-1:0] scalar_res;
+
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_cnst_word_res (
+      .value  (desc_words[D_CNST*WORD_W+:WORD_W]),
+      .residue(scalar_res[0+:`LMF_RES_W])
+  );
+
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_imm0_res (
+      .value  (desc_words[D_IMM0*WORD_W+:WORD_W]),
+      .residue(scalar_res[`LMF_RES_W+:`LMF_RES_W])
+  );
+
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_imm1_res (
+      .value  (desc_words[D_IMM1*WORD_W+:WORD_W]),
+      .residue(scalar_res[2*`LMF_RES_W+:`LMF_RES_W])
+  );
+
   reg                                p2_valid;
   reg  [                  CTX_W-1:0] p2_ctx;
   reg  [           `LMF_CMD_K_W-1:0] p2_kind;
@@ -136,6 +163,7 @@ module lmf_cmd_expand (
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [            KEEP*WORD_W-1:0] p2_desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg  [           3*`LMF_RES_W-1:0] p2_scalar_res;  // CNST, IMM0 and IMM1 words
   reg  [           `LMF_FAULT_W-1:0] p2_fault;
   reg  [           `LMF_FAULT_W-1:0] decode_fault;
   wire                               reads_line;
@@ -161,16 +189,17 @@ module lmf_cmd_expand (
 
   always @(posedge clk) begin
     if (p1_valid) begin
-      p2_ctx      <= p1_ctx;
-      p2_kind     <= p1_kind;
-      p2_line     <= p1_line;
-      p2_opcode   <= p1_opcode;
-      p2_indices  <= p1_indices;
-      p2_variable <= p1_variable;
-      p2_gadget   <= p1_gadget;
-      p2_words    <= line_words;
-      p2_desc     <= desc_words;
-      p2_fault    <= decode_fault;
+      p2_ctx        <= p1_ctx;
+      p2_kind       <= p1_kind;
+      p2_line       <= p1_line;
+      p2_opcode     <= p1_opcode;
+      p2_indices    <= p1_indices;
+      p2_variable   <= p1_variable;
+      p2_gadget     <= p1_gadget;
+      p2_words      <= line_words;
+      p2_desc       <= desc_words;
+      p2_scalar_res <= scalar_res;
+      p2_fault      <= decode_fault;
     end
   end
 
@@ -269,6 +298,15 @@ module lmf_cmd_expand (
       entry_word[`LMF_CMD_E_LMULT_LSB+:2] * p2_variable;
   assign gadget_word = {19'd0, p2_gadget[FIELD_W+:FIELD_W], 3'b000, p2_gadget[0+:FIELD_W]};
 
+  wire [`LMF_RES_W-1:0] gadget_res;
+
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_gadget_res (
+      .value  (gadget_word),
+      .residue(gadget_res)
+  );
+
   genvar field;
   generate
     for (field = 0; field < 7; field = field + 1) begin : g_operand
@@ -294,6 +332,21 @@ module lmf_cmd_expand (
         `LMF_CMD_SRC_IMM1: scalar = second;
         `LMF_CMD_SRC_GADGET: scalar = gadget;
         default: scalar = {WORD_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  function [`LMF_RES_W-1:0] scalar_residue;
+    input [SRC_W-1:0] source;
+    input [`LMF_RES_W-1:0] first;
+    input [`LMF_RES_W-1:0] second;
+    input [`LMF_RES_W-1:0] gadget;
+    begin
+      case (source)
+        `LMF_CMD_SRC_IMM0: scalar_residue = first;
+        `LMF_CMD_SRC_IMM1: scalar_residue = second;
+        `LMF_CMD_SRC_GADGET: scalar_residue = gadget;
+        default: scalar_residue = {`LMF_RES_W{1'b0}};
       endcase
     end
   endfunction
@@ -329,6 +382,7 @@ module lmf_cmd_expand (
   reg [VALUE_W-1:0] iindex;
   reg [SRC_W-1:0] cnst_source;
   reg [WORD_W-1:0] cnst_value;
+  reg [`LMF_RES_W-1:0] cnst_res;
   wire [SRC_W-1:0] addr_source;
   wire [SRC_W-1:0] cnst_select;
   integer operand;
@@ -352,6 +406,7 @@ module lmf_cmd_expand (
     iindex      = {VALUE_W{1'b0}};
     cnst_source = `LMF_CMD_SRC_GIVEN;
     cnst_value  = p2_desc[D_CNST*WORD_W+:WORD_W];
+    cnst_res    = p2_scalar_res[0+:`LMF_RES_W];
     if (p2_kind == `LMF_CMD_K_DIRECT) begin
       case (p2_opcode)
         `LMF_CMD_D_JOB_END: op = `LMF_OP_JOB_END;
@@ -397,6 +452,12 @@ module lmf_cmd_expand (
         default: cnst_source = `LMF_CMD_SRC_GIVEN;
       endcase
       cnst_value = scalar(cnst_select, imm0, imm1, gadget_word);
+      cnst_res = scalar_residue(
+        cnst_select,
+        p2_scalar_res[`LMF_RES_W+:`LMF_RES_W],
+        p2_scalar_res[2*`LMF_RES_W+:`LMF_RES_W],
+        gadget_res
+      );
     end
   end
 
@@ -430,6 +491,7 @@ module lmf_cmd_expand (
   reg [     VALUE_W-1:0] p3_iindex;
   reg [       SRC_W-1:0] p3_cnst_source;
   reg [      WORD_W-1:0] p3_cnst_value;
+  reg [  `LMF_RES_W-1:0] p3_cnst_res;
   reg [       HDR_W-1:0] p3_job;
 
   always @(posedge clk) begin
@@ -461,6 +523,7 @@ module lmf_cmd_expand (
       p3_iindex       <= iindex;
       p3_cnst_source  <= cnst_source;
       p3_cnst_value   <= cnst_value;
+      p3_cnst_res     <= cnst_res;
       p3_job          <= job;
     end
   end
@@ -486,8 +549,17 @@ module lmf_cmd_expand (
 
   assign imm = p3_ibase + {{(WORD_W - VALUE_W) {p3_iindex[VALUE_W-1]}}, p3_iindex};
 
+  wire [`LMF_RES_W-1:0] imm_res;
+
+  lmf_res127 #(
+      .WIDTH(WORD_W)
+  ) u_imm_res (
+      .value  (imm),
+      .residue(imm_res)
+  );
+
   assign prm_rd_valid = p3_valid;
-  assign prm_rd_ctx = p3_ctx;
+  assign prm_rd_ctx   = p3_ctx;
   assign prm_rd_prime = pidx[`LMF_PRIME_IDX_W-1:0];
 
   always @(posedge clk) begin
@@ -517,6 +589,8 @@ module lmf_cmd_expand (
       p4_addr_index   <= p3_aindex;
       p4_cnst_source  <= p3_cnst_source;
       p4_cnst_value   <= p3_cnst_value;
+      p4_cnst_res     <= p3_cnst_res;
+      p4_imm_res      <= imm_res;
       p4_job          <= p3_job;
     end
   end

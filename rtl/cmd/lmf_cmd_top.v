@@ -196,6 +196,8 @@ module lmf_cmd_top #(
   wire [`LMF_CMD_X_VALUE_W-1:0] p4_addr_index;
   wire [    `LMF_CMD_SRC_W-1:0] p4_cnst_source;
   wire [       `LMF_WORD_W-1:0] p4_cnst_value;
+  wire [        `LMF_RES_W-1:0] p4_cnst_res;
+  wire [        `LMF_RES_W-1:0] p4_imm_res;
   wire [    `LMF_CMD_HDR_W-1:0] p4_job;
 
   lmf_cmd_expand u_expand (
@@ -245,6 +247,8 @@ module lmf_cmd_top #(
       .p4_addr_index  (p4_addr_index),
       .p4_cnst_source (p4_cnst_source),
       .p4_cnst_value  (p4_cnst_value),
+      .p4_cnst_res    (p4_cnst_res),
+      .p4_imm_res     (p4_imm_res),
       .p4_job         (p4_job)
   );
 
@@ -277,6 +281,8 @@ module lmf_cmd_top #(
       .p4_addr_index  (p4_addr_index),
       .p4_cnst_source (p4_cnst_source),
       .p4_cnst_value  (p4_cnst_value),
+      .p4_cnst_res    (p4_cnst_res),
+      .p4_imm_res     (p4_imm_res),
       .p4_job         (p4_job),
       .prm_words      (prm_rd_words),
       .prm_double     (prm_rd_double),

@@ -146,7 +146,11 @@
 `define LMF_UOP_IMM_LSB     216
 `define LMF_UOP_ADDR_LSB    248
 `define LMF_UOP_STRIDE_LSB  296
-`define LMF_UOP_W           328
+`define LMF_UOP_QRES_LSB    328
+`define LMF_UOP_MRES_LSB    335
+`define LMF_UOP_CRES_LSB    342
+`define LMF_UOP_IRES_LSB    349
+`define LMF_UOP_W           356
 
 `define LMF_UOP_CTX(u)      u[`LMF_UOP_CTX_LSB +: `LMF_CTX_W]
 `define LMF_UOP_OP(u)       u[`LMF_UOP_OP_LSB +: `LMF_OP_W]
@@ -165,6 +169,10 @@
 `define LMF_UOP_IMM(u)      u[`LMF_UOP_IMM_LSB +: `LMF_WORD_W]
 `define LMF_UOP_ADDR(u)     u[`LMF_UOP_ADDR_LSB +: `LMF_ADDR_W]
 `define LMF_UOP_STRIDE(u)   u[`LMF_UOP_STRIDE_LSB +: `LMF_WORD_W]
+`define LMF_UOP_QRES(u)     u[`LMF_UOP_QRES_LSB +: `LMF_RES_W]    // Q mod 127
+`define LMF_UOP_MRES(u)     u[`LMF_UOP_MRES_LSB +: `LMF_RES_W]    // MU mod 127
+`define LMF_UOP_CRES(u)     u[`LMF_UOP_CRES_LSB +: `LMF_RES_W]    // CNST mod 127
+`define LMF_UOP_IRES(u)     u[`LMF_UOP_IRES_LSB +: `LMF_RES_W]    // IMM mod 127
 
 // operand slots of a window entry, as named in translation requests
 `define LMF_OPND_W          3

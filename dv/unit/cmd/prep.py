@@ -31,12 +31,18 @@ F_NONE, F_OPCODE, F_HANDLE, F_PARAM, F_ADDR, F_CTRL_ECC = 0x00, 0x06, 0x07, 0x08
 # micro-operation fields: name -> (lsb, width)
 UOP_FIELDS = dict(CTX=(0, 4), OP=(4, 8), CNT=(12, 3), LOGN=(15, 5), DST=(20, 8), SRC0=(28, 8),
                   SRC1=(36, 8), SRC2=(44, 8), PIDX=(52, 4), Q=(56, 32), QINV=(88, 32),
-                  MU=(120, 64), CNST=(184, 32), IMM=(216, 32), ADDR=(248, 48), STRIDE=(296, 32))
-UOP_HEX = 82
+                  MU=(120, 64), CNST=(184, 32), IMM=(216, 32), ADDR=(248, 48), STRIDE=(296, 32),
+                  QRES=(328, 7), MRES=(335, 7), CRES=(342, 7), IRES=(349, 7))
+UOP_HEX = 89
+# each constant travels with its residue modulo 127
+RESIDUE_OF = dict(QRES="Q", MRES="MU", CRES="CNST", IRES="IMM")
 
 
 def pack_uop(fields):
     value = 0
+    fields = dict(fields)
+    for residue, name in RESIDUE_OF.items():
+        fields[residue] = fields.get(name, 0) % 127
     for name, field_value in fields.items():
         lsb, width = UOP_FIELDS[name]
         assert 0 <= field_value < (1 << width), (name, field_value)

@@ -7,7 +7,7 @@ module tb_cmd;
   localparam QUEUE_DEPTH = 64;  // descriptors per context over the whole script
   localparam EXP_DEPTH = 512;  // expected micro-operations per context over the whole script
   localparam FAULT_DEPTH = 16;
-  localparam UOP_W = 328;
+  localparam UOP_W = 356;
   localparam WINDOW_CREDIT = 8;
   localparam RESET_CYCLES = 3;
 

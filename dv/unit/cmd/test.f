@@ -9,6 +9,7 @@ rtl/common/macros/fakeram7_64x28.v
 rtl/common/macros/fakeregfile_128x64.v
 rtl/common/macros/fakeregfile_64x64.v
 rtl/common/macros/fakeregfile_32x46.v
+rtl/common/lmf_res127.v
 rtl/common/lmf_secded_enc.v
 rtl/common/lmf_secded_dec.v
 rtl/common/lmf_rr_arb.v
