@@ -203,9 +203,14 @@ module lmf_spm_slice #(
     end
   end
 
+  // A poisoned word leaves with bit 0 of its residue inverted, which is always one off modulo 127.
+  // An upset that clears the poison bit further on then fails the next residue check instead of
+  // passing the word as good.
   always @(posedge clk) begin
     if (read_valid_reg) begin
-      out_data_reg <= {double_error, corrected_residue, corrected_data};
+      out_data_reg <= {
+        double_error, corrected_residue ^ {{(RES_W - 1) {1'b0}}, double_error}, corrected_data
+      };
     end
   end
 

@@ -196,7 +196,7 @@ module perm_bench #(
           index =
               mem_index(rd_pipe_addr[RD_LAT-2][`LMF_PAGE_W+1:2], rd_pipe_addr[RD_LAT-2][1:0], lane);
           row[lane*LANE_W+:LANE_W] = {
-            mem_poison[index], 7'(mem_data[index] % 127), mem_data[index]
+            mem_poison[index], 7'(mem_data[index] % 127) ^ {6'd0, mem_poison[index]}, mem_data[index]
           };
         end
         rd_rsp_rdata <= row;

@@ -397,6 +397,9 @@ module tb_spm #(
                 $display("  bank %0d page %0d", exp_rd_row[index] / PAGES,
                          exp_rd_row[index] % PAGES);
               end
+              if (word[38:32] !== (residue_of(word[31:0]) ^ 7'd1)) begin
+                fail("poisoned word without its residue one off", port, lane);
+              end
             end else begin
               if (word[LANE_W-1] !== 1'b0) fail("poison on a good word", port, lane);
               if (word[31:0] !== expected[31:0]) begin
