@@ -11,7 +11,7 @@ module lmf_mau_ctrl #(
     input  wire                     iss_valid,
     output wire                     iss_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Handles, the low word of MU, IMM, ADDR and STRIDE are not needed here.
+    // Handles, the low word of MU, IMM, ADDR, STRIDE and their residues are not needed here.
     input  wire [   `LMF_UOP_W-1:0] iss_uop,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [   `LMF_TAG_W-1:0] iss_tag,
@@ -96,10 +96,11 @@ module lmf_mau_ctrl #(
   reg     [             1:0] mul_sel_reg       [0:1];
   reg     [             2:0] add_sel_reg       [0:1];
   reg     [      WORD_W-1:0] q_reg             [0:1];
+  reg     [       RES_W-1:0] q_res_reg         [0:1];  // carried from the expander
   reg     [      WORD_W-1:0] qinv_reg          [0:1];
   reg     [      WORD_W-1:0] k_reg             [0:1];  // floor(2^32 / q), the high word of MU
   reg     [      WORD_W-1:0] cnst_reg          [0:1];
-  reg     [       RES_W-1:0] cnst_res_reg      [0:1];
+  reg     [       RES_W-1:0] cnst_res_reg      [0:1];  // carried from the expander
   reg     [      WORD_W-1:0] one_reg           [0:1];
   reg     [       RES_W-1:0] one_res_reg       [0:1];
   reg     [      WORD_W-1:0] neg_one_reg       [0:1];
@@ -115,6 +116,9 @@ module lmf_mau_ctrl #(
   reg     [      WORD_W-1:0] setup_one_reg;
   reg     [      WORD_W-1:0] setup_neg_one_reg;
   reg                        setup_err_reg;
+
+  // MODULUS GUARD
+  reg     [             1:0] guard_err_reg;
 
   wire                       accept;
   wire                       accept_slot;
@@ -210,7 +214,7 @@ module lmf_mau_ctrl #(
       .slot_tag   (slot_tag),
       .streams_fin(streams_fin),
       .busy       (busy),
-      .set_residue(set_residue),
+      .set_residue(set_residue | guard_err_reg),
       .set_uncorr (set_uncorr),
       .set_fatal  (set_fatal)
   );
@@ -234,9 +238,11 @@ module lmf_mau_ctrl #(
       mul_sel_reg[accept_slot]   <= op_mul_sel;
       add_sel_reg[accept_slot]   <= op_add_sel;
       q_reg[accept_slot]         <= `LMF_UOP_Q(iss_uop);
+      q_res_reg[accept_slot]     <= `LMF_UOP_QRES(iss_uop);
       qinv_reg[accept_slot]      <= `LMF_UOP_QINV(iss_uop);
       k_reg[accept_slot]         <= iss_uop[`LMF_UOP_MU_LSB+WORD_W+:WORD_W];
       cnst_reg[accept_slot]      <= `LMF_UOP_CNST(iss_uop);
+      cnst_res_reg[accept_slot]  <= `LMF_UOP_CRES(iss_uop);
     end
   end
 
@@ -247,13 +253,11 @@ module lmf_mau_ctrl #(
   wire [WORD_W-1:0] setup_k = k_reg[setup_slot_reg[0]];
   wire [WORD_W-1:0] late_q = q_reg[setup_slot_reg[3]];
   wire [WORD_W-1:0] late_k = k_reg[setup_slot_reg[3]];
-  wire [WORD_W-1:0] last_cnst = cnst_reg[setup_slot_reg[4]];
   wire [RES_W-1:0] k_res;
   wire [RES_W-1:0] late_q_res;
   wire [RES_W-1:0] one_res;
   wire [RES_W-1:0] one_res_last;
   wire [RES_W-1:0] neg_one_res;
-  wire [RES_W-1:0] cnst_res;
   wire [RES_W-1:0] identity_res;
   wire setup_err_next;
 
@@ -303,13 +307,6 @@ module lmf_mau_ctrl #(
       .residue(neg_one_res)
   );
 
-  lmf_res127 #(
-      .WIDTH(WORD_W)
-  ) u_cnst_res (
-      .value  (last_cnst),
-      .residue(cnst_res)
-  );
-
   always @(posedge clk) begin
     if (!rst_n) begin
       setup_valid_reg <= {SETUP_STAGES{1'b0}};
@@ -338,16 +335,39 @@ module lmf_mau_ctrl #(
       one_res_reg[setup_slot_reg[SETUP_STAGES-1]]     <= one_res_last;
       neg_one_reg[setup_slot_reg[SETUP_STAGES-1]]     <= setup_neg_one_reg;
       neg_one_res_reg[setup_slot_reg[SETUP_STAGES-1]] <= neg_one_res;
-      cnst_res_reg[setup_slot_reg[SETUP_STAGES-1]]    <= cnst_res;
     end
   end
+
+  // The lanes check every word against the residue of its own q input register, which is formed
+  // at the lane port, so the slot's q register is compared with the carried residue here. A
+  // mismatch fails the operation in the cycle after next.
+  genvar index;
+  generate
+    for (index = 0; index < 2; index = index + 1) begin : g_guard
+      wire [RES_W-1:0] held_q_res;
+
+      lmf_res127 #(
+          .WIDTH(WORD_W)
+      ) u_held_q_res (
+          .value  (q_reg[index]),
+          .residue(held_q_res)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          guard_err_reg[index] <= 1'b0;
+        end else begin
+          guard_err_reg[index] <= slot_valid[index] && (held_q_res != q_res_reg[index]);
+        end
+      end
+    end
+  endgenerate
 
   // SLOT OUTPUTS
   assign slot_use_b = use_b_reg;
   assign slot_use_c = use_c_reg;
   assign slot_swap  = swap_reg;
 
-  genvar index;
   generate
     for (index = 0; index < 2; index = index + 1) begin : g_slot
       assign slot_rows_log[index*LOGN_W+:LOGN_W]  = rows_log_reg[index];

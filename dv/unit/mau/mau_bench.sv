@@ -30,6 +30,15 @@ module mau_bench #(
   localparam C_STALL = 11;
   localparam C_IDLE = 12;
   localparam C_TIMING = 13;
+  localparam C_UPSET = 14;
+
+  // upset targets: fields of the next micro-operation, then registers of the running slot
+  localparam U_UOP_Q = 0;
+  localparam U_UOP_CNST = 1;
+  localparam U_Q = 2;
+  localparam U_Q_RES = 3;
+  localparam U_CNST = 4;
+  localparam U_CNST_RES = 5;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -161,6 +170,7 @@ module mau_bench #(
   // =====================================================================
   bit [31:0] mem_data[0:PAGES*4*LANES-1];
   bit mem_poison[0:PAGES*4*LANES-1];
+  bit mem_lost[0:PAGES*4*LANES-1];  // poisoned word whose poison bit is lost at the read port
 
   function automatic integer mem_index(input integer page, input integer bank, input integer lane);
     mem_index = (page * 4 + bank) * LANES + lane;
@@ -169,7 +179,9 @@ module mau_bench #(
   function automatic [`LMF_LANE_W-1:0] read_word(input integer index);
     reg [31:0] value;
     value = mem_data[index];
-    read_word = {mem_poison[index], 7'(value % 127), value};
+    read_word = {
+      mem_poison[index], 7'(value % 127) ^ {6'd0, mem_poison[index] | mem_lost[index]}, value
+    };
   endfunction
 
   reg [RD_LAT-1:0] rd_pipe_valid[0:PORTS-2];
@@ -257,7 +269,11 @@ module mau_bench #(
           index = mem_index(req_page[3], req_bank[3], lane);
           mem_data[index] = wr_wdata[lane*`LMF_LANE_W+:32];
           mem_poison[index] = wr_wdata[lane*`LMF_LANE_W+`LMF_LANE_W-1];
-          if (wr_wdata[lane*`LMF_LANE_W+32+:7] != 7'(wr_wdata[lane*`LMF_LANE_W+:32] % 127)) mismatch = 1'b1;
+          mem_lost[index] = 1'b0;
+          if (!wr_wdata[lane*`LMF_LANE_W+`LMF_LANE_W-1]
+              && wr_wdata[lane*`LMF_LANE_W+32+:7] != 7'(wr_wdata[lane*`LMF_LANE_W+:32] % 127)) begin
+            mismatch = 1'b1;
+          end
         end
         if (writes == wr_fault_at) mismatch = 1'b1;
         writes = writes + 1;
@@ -273,6 +289,8 @@ module mau_bench #(
   integer handle_pages[0:HANDLES-1][0:MAX_PAGES-1];
   integer handle_count[0:HANDLES-1];
   reg [`LMF_UOP_W-1:0] tag_uop[0:31];
+  integer uop_upset_field = -1;  // field of the next micro-operation to upset
+  integer uop_upset_bit = 0;
   reg [`LMF_TAG_W+`LMF_OPND_W+`LMF_CNT_W+`LMF_BLOCK_IDX_W-1:0] xlt_queue[0:XLT_DEPTH-1];
   integer xlt_due[0:XLT_DEPTH-1];
   integer xlt_head = 0;
@@ -343,7 +361,7 @@ module mau_bench #(
   integer issue_cycle[0:31];
   integer done_cycle[0:31];
   bit booted = 1'b0;
-  reg [32:0] file_words[0:65535];
+  reg [33:0] file_words[0:65535];
 
   initial begin
     for (int h = 0; h < HANDLES; h++) handle_count[h] = 0;
@@ -389,6 +407,16 @@ module mau_bench #(
     `LMF_UOP_MU(uop) = mu;
     `LMF_UOP_CNST(uop) = cnst;
     `LMF_UOP_IMM(uop) = imm;
+    `LMF_UOP_QRES(uop) = q % 127;
+    `LMF_UOP_MRES(uop) = mu % 127;
+    `LMF_UOP_CRES(uop) = cnst % 127;
+    `LMF_UOP_IRES(uop) = imm % 127;
+    case (uop_upset_field)
+      U_UOP_Q: `LMF_UOP_Q(uop) ^= 32'd1 << uop_upset_bit;
+      U_UOP_CNST: `LMF_UOP_CNST(uop) ^= 32'd1 << uop_upset_bit;
+      default: ;
+    endcase
+    uop_upset_field = -1;
     tag_uop[tag] = uop;
     expect_count[tag] = cpl_count[tag] + 1;
     @(negedge clk);
@@ -431,6 +459,7 @@ module mau_bench #(
         index = mem_index(handle_pages[handle][row/4], row % 4, lane);
         mem_data[index] = file_words[row*LANES+lane][31:0];
         mem_poison[index] = file_words[row*LANES+lane][32];
+        mem_lost[index] = file_words[row*LANES+lane][33];
       end
     end
   endtask
@@ -479,6 +508,30 @@ module mau_bench #(
     wait_cycles(length);
     @(negedge clk);
     fault_en = 1'b0;
+  endtask
+
+  // One bit of a constant register of the running slot is flipped in place, as a single upset.
+  task automatic upset(input integer target, input integer bit_index, input integer delay);
+    integer slot;
+    if (target == U_UOP_Q || target == U_UOP_CNST) begin
+      uop_upset_field = target;
+      uop_upset_bit = bit_index;
+      return;
+    end
+    wait_cycles(delay);
+    @(negedge clk);
+    slot = dut.u_ctrl.u_slots.valid_reg[1] ? 1 : 0;
+    case (target)
+      U_Q: dut.u_ctrl.q_reg[slot] = dut.u_ctrl.q_reg[slot] ^ (32'd1 << bit_index);
+      U_Q_RES: dut.u_ctrl.q_res_reg[slot] = dut.u_ctrl.q_res_reg[slot] ^ (7'd1 << bit_index);
+      U_CNST: dut.u_ctrl.cnst_reg[slot] = dut.u_ctrl.cnst_reg[slot] ^ (32'd1 << bit_index);
+      U_CNST_RES:
+      dut.u_ctrl.cnst_res_reg[slot] = dut.u_ctrl.cnst_res_reg[slot] ^ (7'd1 << bit_index);
+      default: begin
+        $display("FAIL unknown upset target %0d", target);
+        errors = errors + 1;
+      end
+    endcase
   endtask
 
   task automatic reset_after(input integer delay);
@@ -588,6 +641,10 @@ module mau_bench #(
             $display("FAIL %0d bank conflicts between the unit's own streams", self_conflicts);
             errors = errors + 1;
           end
+        end
+        C_UPSET: begin
+          count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
+          upset(field[0], field[1], field[2]);
         end
         C_END: ;
         default: begin

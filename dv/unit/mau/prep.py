@@ -11,7 +11,11 @@ POISON = 1 << 32
 
 # script commands, as numbered in mau_bench.sv
 C_END, C_PAGES, C_LOAD, C_ISSUE, C_WAIT, C_CHECK, C_KILL, C_FAULT = range(8)
-C_WRERR, C_XERR, C_RESET, C_STALL, C_IDLE, C_TIMING = range(8, 14)
+C_WRERR, C_XERR, C_RESET, C_STALL, C_IDLE, C_TIMING, C_UPSET = range(8, 15)
+
+# upset targets of C_UPSET, as numbered in mau_bench.sv
+U_UOP_Q, U_UOP_CNST, U_Q, U_Q_RES, U_CNST, U_CNST_RES = range(6)
+LOST = 1 << 33  # limb file flag: poisoned word whose poison bit is lost at the read port
 
 ST_CLEAN, ST_RESIDUE, ST_UNCORR, ST_BUSERR, ST_ABORTED = range(5)
 
@@ -277,6 +281,49 @@ def unit_script(outdir, name, full):
         s.emit(C_WAIT, tag, ST_CLEAN)
         s.check(130)
         s.check(131)
+
+    # UPSET CONSTANTS AND REISSUE
+    # A field of the micro-operation is flipped after its residue was formed, which stands for an
+    # upset anywhere between the expander and the unit. The slot registers are flipped in place
+    # while rows stream.
+    word_bits = (0, 17, 30) if full else (30,)
+    residue_bits = (0, 6) if full else (6,)
+    upsets = []
+    for bit in word_bits:
+        upsets += [(U_UOP_Q, bit, "ADD"), (U_UOP_CNST, bit, "SMUL"), (U_Q, bit, "MUL"),
+                   (U_CNST, bit, "SMUL"), (U_CNST, bit, "SADD")]
+    for bit in residue_bits:
+        upsets += [(U_Q_RES, bit, "ADD"), (U_CNST_RES, bit, "SMUL"), (U_CNST_RES, bit, "SADD")]
+    for target, bit, op in upsets:
+        src1 = 1 if op in ("ADD", "MUL") else 0
+        s.handle(135, logn)
+        in_flight = target not in (U_UOP_Q, U_UOP_CNST)
+        if not in_flight:
+            s.emit(C_UPSET, target, bit, 0)
+        tag = s.issue(op, p, logn, 135, 0, src1, cnst=cn)
+        if in_flight:
+            s.emit(C_UPSET, target, bit, 20)
+        s.emit(C_WAIT, tag, ST_RESIDUE)
+        s.model(op, p, logn, 135, 0, src1, cnst=cn)
+        s.issue(op, p, logn, 135, 0, src1, cnst=cn, tag=tag, retry=1)
+        s.emit(C_WAIT, tag, ST_CLEAN)
+        s.check(135)
+
+    # LOST POISON BIT
+    # The first run sees the word without its poison bit but with the residue still one off, and
+    # the reissue reads it poisoned again.
+    lost = list(s.limbs[1])
+    lost[17] |= LOST
+    s.load(21, logn, lost)
+    s.handle(136, logn)
+    tag = s.issue("MUL", p, logn, 136, 0, 21)
+    s.emit(C_WAIT, tag, ST_RESIDUE)
+    lost[17] = (lost[17] & ~LOST) | POISON
+    s.load(21, logn, lost)
+    s.model("MUL", p, logn, 136, 0, 21)
+    s.issue("MUL", p, logn, 136, 0, 21, tag=tag, retry=1)
+    s.emit(C_WAIT, tag, ST_UNCORR)
+    s.check(136)
 
     # WRITE-PORT ERROR AND REISSUE
     s.handle(132, logn)
