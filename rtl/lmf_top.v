@@ -311,6 +311,7 @@ module lmf_top #(
   wire                           tw_rd_slot;
   wire [                    7:0] tw_rd_beat;
   wire [    `LMF_AXI_DATA_W-1:0] tw_rd_data;
+  wire [      16*`LMF_RES_W-1:0] tw_rd_res;
   wire                           tw_rd_uncorr;
   wire                           tw_release_valid;
   wire                           tw_release_slot;
@@ -811,6 +812,7 @@ module lmf_top #(
       .tw_rd_slot       (tw_rd_slot),
       .tw_rd_beat       (tw_rd_beat),
       .tw_rd_data       (tw_rd_data),
+      .tw_rd_res        (tw_rd_res),
       .tw_rd_uncorr     (tw_rd_uncorr),
       .tw_release_valid (tw_release_valid),
       .tw_release_slot  (tw_release_slot),
@@ -960,6 +962,7 @@ module lmf_top #(
       .tw_rd_slot      (tw_rd_slot),
       .tw_rd_beat      (tw_rd_beat),
       .tw_rd_data      (tw_rd_data),
+      .tw_rd_res       (tw_rd_res),
       .tw_rd_uncorr    (tw_rd_uncorr),
       .tw_release_valid(tw_release_valid),
       .tw_release_slot (tw_release_slot),

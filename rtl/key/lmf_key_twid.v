@@ -20,6 +20,7 @@ module lmf_key_twid (
     input  wire                       tw_rd_slot,
     input  wire [                7:0] tw_rd_beat,
     output wire [`LMF_AXI_DATA_W-1:0] tw_rd_data,
+    output wire [  16*`LMF_RES_W-1:0] tw_rd_res,
     output wire                       tw_rd_uncorr,
     input  wire                       tw_release_valid,
     input  wire                       tw_release_slot,
@@ -88,6 +89,7 @@ module lmf_key_twid (
   reg rd_pend_reg;
   reg rd_slot_reg;
   reg [`LMF_AXI_DATA_W-1:0] rd_data_reg;
+  reg [16*`LMF_RES_W-1:0] rd_res_reg;
   reg rd_uncorr_reg;
 
   reg [SLOTS-1:0] hit;
@@ -112,6 +114,7 @@ module lmf_key_twid (
   wire [CODE_BEAT_W-1:0] ram_rdata[0:SLOTS-1];
   wire [CODE_BEAT_W-1:0] rd_code;
   wire [`LMF_AXI_DATA_W-1:0] rd_data;
+  wire [16*`LMF_RES_W-1:0] rd_res;
   wire [15:0] rd_double;
 
   integer slot;
@@ -315,6 +318,8 @@ module lmf_key_twid (
   endgenerate
 
   // READ PORT
+  // Each word gets its residue from the decoder output, so the read register and everything
+  // behind it up to the NTT's multiplier operand checks is covered.
   assign rd_code = ram_rdata[rd_slot_reg];
 
   genvar word;
@@ -327,6 +332,13 @@ module lmf_key_twid (
           .data  (rd_data[word*`LMF_WORD_W+:`LMF_WORD_W]),
           .single(single),
           .double(rd_double[word])
+      );
+
+      lmf_res127 #(
+          .WIDTH(`LMF_WORD_W)
+      ) u_res (
+          .value  (rd_data[word*`LMF_WORD_W+:`LMF_WORD_W]),
+          .residue(rd_res[word*`LMF_RES_W+:`LMF_RES_W])
       );
 
       wire unused_single = single;
@@ -345,10 +357,14 @@ module lmf_key_twid (
 
   always @(posedge clk) begin
     if (tw_rd_valid) rd_slot_reg <= tw_rd_slot;
-    if (rd_pend_reg) rd_data_reg <= rd_data;
+    if (rd_pend_reg) begin
+      rd_data_reg <= rd_data;
+      rd_res_reg  <= rd_res;
+    end
   end
 
   assign tw_rd_data = rd_data_reg;
+  assign tw_rd_res = rd_res_reg;
   assign tw_rd_uncorr = rd_uncorr_reg;
   assign tw_rsp_valid = rsp_valid_reg;
   assign tw_rsp_slot = rsp_slot_reg;

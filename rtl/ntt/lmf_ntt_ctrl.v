@@ -51,6 +51,7 @@ module lmf_ntt_ctrl #(
     output wire [2*`LMF_WORD_W-1:0] op_q,
     output wire [2*`LMF_WORD_W-1:0] op_qinv,
     output wire [2*`LMF_WORD_W-1:0] op_cnst,
+    output wire [ 2*`LMF_RES_W-1:0] op_cnst_res,
     output wire [              1:0] op_drop,
     input  wire [              1:0] err_residue,
     input  wire [              1:0] err_uncorr,
@@ -58,6 +59,7 @@ module lmf_ntt_ctrl #(
 );
 
   localparam WORD_W = `LMF_WORD_W;
+  localparam RES_W = `LMF_RES_W;
   localparam SLOTS = 2;
 
   // PHASES
@@ -76,6 +78,9 @@ module lmf_ntt_ctrl #(
   reg     [       WORD_W-1:0] q_reg                                                [0:SLOTS-1];
   reg     [       WORD_W-1:0] qinv_reg                                             [0:SLOTS-1];
   reg     [       WORD_W-1:0] cnst_reg                                             [0:SLOTS-1];
+  reg     [        RES_W-1:0] q_res_reg                                            [0:SLOTS-1];
+  reg     [        RES_W-1:0] cnst_res_reg                                         [0:SLOTS-1];
+  reg     [        SLOTS-1:0] guard_err_reg;
   reg     [  `LMF_ADDR_W-1:0] addr_reg                                             [0:SLOTS-1];
   reg     [              7:0] beats_reg                                            [0:SLOTS-1];
   reg     [        SLOTS-1:0] supported_reg;
@@ -140,7 +145,7 @@ module lmf_ntt_ctrl #(
   assign accept = iss_valid && iss_ready_reg;
   assign new_slot = valid_reg[0] ? 1'b1 : 1'b0;
   assign iss_logn = `LMF_UOP_LOGN(iss_uop);
-  assign uop_unused = iss_uop;  // handles, MU, IMM and STRIDE are not needed here
+  assign uop_unused = iss_uop;  // handles, MU, IMM, STRIDE and their residues are not needed here
 
   lmf_ntt_plan #(
       .LANES(LANES)
@@ -260,7 +265,7 @@ module lmf_ntt_ctrl #(
 
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (kill_hit[slot]) killed_reg[slot] <= 1'b1;
-        if (err_residue[slot]) residue_reg[slot] <= 1'b1;
+        if (err_residue[slot] || guard_err_reg[slot]) residue_reg[slot] <= 1'b1;
         if (err_uncorr[slot]) uncorr_reg[slot] <= 1'b1;
 
         // queued operations that can never run go straight to draining
@@ -307,10 +312,37 @@ module lmf_ntt_ctrl #(
       q_reg[new_slot] <= `LMF_UOP_Q(iss_uop);
       qinv_reg[new_slot] <= `LMF_UOP_QINV(iss_uop);
       cnst_reg[new_slot] <= `LMF_UOP_CNST(iss_uop);
+      q_res_reg[new_slot] <= `LMF_UOP_QRES(iss_uop);
+      cnst_res_reg[new_slot] <= `LMF_UOP_CRES(iss_uop);
       addr_reg[new_slot] <= `LMF_UOP_ADDR(iss_uop);
       beats_reg[new_slot] <= iss_beats;
     end
   end
+
+  // MODULUS GUARD
+  // The held q feeds the twiddle tag, the multipliers and the butterflies, whose own checks start
+  // at their ports, so it is compared with the residue carried from the expander.
+  genvar guard;
+  generate
+    for (guard = 0; guard < SLOTS; guard = guard + 1) begin : g_guard
+      wire [RES_W-1:0] held_q_res;
+
+      lmf_res127 #(
+          .WIDTH(WORD_W)
+      ) u_held_q_res (
+          .value  (q_reg[guard]),
+          .residue(held_q_res)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          guard_err_reg[guard] <= 1'b0;
+        end else begin
+          guard_err_reg[guard] <= valid_reg[guard] && (held_q_res != q_res_reg[guard]);
+        end
+      end
+    end
+  endgenerate
 
   // TABLE REQUEST AND RESPONSE REGISTERS
   always @(posedge clk) begin
@@ -419,6 +451,7 @@ module lmf_ntt_ctrl #(
   assign op_q = {q_reg[1], q_reg[0]};
   assign op_qinv = {qinv_reg[1], qinv_reg[0]};
   assign op_cnst = {cnst_reg[1], cnst_reg[0]};
+  assign op_cnst_res = {cnst_res_reg[1], cnst_res_reg[0]};
   assign op_drop = killed_reg & valid_reg;
 
 endmodule

@@ -67,6 +67,7 @@ module lmf_ntt_top #(
     output wire                       tw_rd_slot,
     output wire [                7:0] tw_rd_beat,
     input  wire [`LMF_AXI_DATA_W-1:0] tw_rd_data,
+    input  wire [  16*`LMF_RES_W-1:0] tw_rd_res,
     input  wire                       tw_rd_uncorr,
     output wire                       tw_release_valid,
     output wire                       tw_release_slot,
@@ -100,6 +101,7 @@ module lmf_ntt_top #(
   wire [     2*WORD_W-1:0] op_q;
   wire [     2*WORD_W-1:0] op_qinv;
   wire [     2*WORD_W-1:0] op_cnst;
+  wire [ 2*`LMF_RES_W-1:0] op_cnst_res;
   wire [              1:0] op_drop;
   wire [              1:0] wb_busy;
   wire [              1:0] err_residue;
@@ -209,6 +211,7 @@ module lmf_ntt_top #(
       .op_q            (op_q),
       .op_qinv         (op_qinv),
       .op_cnst         (op_cnst),
+      .op_cnst_res     (op_cnst_res),
       .op_drop         (op_drop),
       .err_residue     (err_residue),
       .err_uncorr      (err_uncorr),
@@ -303,6 +306,7 @@ module lmf_ntt_top #(
       .tw_rd_slot  (tw_rd_slot),
       .tw_rd_beat  (tw_rd_beat),
       .tw_rd_data  (tw_rd_data),
+      .tw_rd_res   (tw_rd_res),
       .tw_rd_uncorr(tw_rd_uncorr),
       .seq_pass    (seq_pass),
       .lane_busy   (lane_busy),
@@ -395,6 +399,7 @@ module lmf_ntt_top #(
       .mc_q       (op_q[mc_op*WORD_W+:WORD_W]),
       .mc_qinv    (op_qinv[mc_op*WORD_W+:WORD_W]),
       .mc_cnst    (op_cnst[mc_op*WORD_W+:WORD_W]),
+      .mc_cnst_res(op_cnst_res[mc_op*`LMF_RES_W+:`LMF_RES_W]),
       .mc_words   (chunk_words[ROW_BITS/2-1:0]),
       .lc_valid   (lc_valid),
       .lc_data    (lc_data),

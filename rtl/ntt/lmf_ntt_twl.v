@@ -26,6 +26,7 @@ module lmf_ntt_twl #(
     output wire                          tw_rd_slot,
     output wire [`LMF_NTT_TW_BEAT_W-1:0] tw_rd_beat,
     input  wire [   `LMF_AXI_DATA_W-1:0] tw_rd_data,
+    input  wire [     16*`LMF_RES_W-1:0] tw_rd_res,
     input  wire                          tw_rd_uncorr,
 
     // read issuer
@@ -345,16 +346,12 @@ module lmf_ntt_twl #(
   assign data_current = data_valid && (rd_epoch_reg[RD_LAT-1] == epoch_reg) && !flush;
 
   // WORD RESIDUES
-  // Twiddle words get their residues here, after the streamer's SECDED decoder, and keep them
-  // through the lane buffers and row-factor queue up to the multiplier operand checks.
+  // Twiddle words come with the residues the streamer formed at its decoder, and keep them through
+  // the lane buffers and row-factor queue up to the multiplier operand checks.
+  assign word_res = tw_rd_res;
+
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
-      lmf_res127 #(
-          .WIDTH(WORD_W)
-      ) u_res (
-          .value  (tw_rd_data[word*WORD_W+:WORD_W]),
-          .residue(word_res[word*RES_W+:RES_W])
-      );
       assign lane_words[word*TW_W+:TW_W] = {
         word_res[word*RES_W+:RES_W], tw_rd_data[word*WORD_W+:WORD_W]
       };

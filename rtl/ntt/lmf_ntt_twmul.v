@@ -23,7 +23,8 @@ module lmf_ntt_twmul #(
     input wire [        `LMF_WORD_W-1:0] mc_q,
     input wire [        `LMF_WORD_W-1:0] mc_qinv,
     input wire [        `LMF_WORD_W-1:0] mc_cnst,
-    input wire [LANES/2*`LMF_LANE_W-1:0] mc_words,  // chunk data, scaling pass only
+    input wire [         `LMF_RES_W-1:0] mc_cnst_res,  // carried from the expander
+    input wire [LANES/2*`LMF_LANE_W-1:0] mc_words,     // chunk data, scaling pass only
 
     // chunk at launch time
     input  wire                             lc_valid,
@@ -53,7 +54,6 @@ module lmf_ntt_twmul #(
   wire    [        TW_W-1:0] mc_p0;
   wire    [        TW_W-1:0] mc_p1;
   wire    [        TW_W-1:0] mc_p2;
-  wire    [       RES_W-1:0] cnst_res;
   wire    [  LANES*TW_W-1:0] first_vector;
   wire    [  LANES*TW_W-1:0] second_vector;
   wire    [        MULS-1:0] mul_unused_valid;
@@ -105,13 +105,6 @@ module lmf_ntt_twmul #(
   assign first_vector = mc_buffer ? lane_vector[2] : lane_vector[0];
   assign second_vector = mc_buffer ? lane_vector[3] : lane_vector[1];
 
-  lmf_res127 #(
-      .WIDTH(WORD_W)
-  ) u_cnst_res (
-      .value  (mc_cnst),
-      .residue(cnst_res)
-  );
-
 `ifdef LMF_FAULT_INJECT
   wire [MULS-1:0] fault_enable;
   wire [    15:0] fault_select;
@@ -135,7 +128,7 @@ module lmf_ntt_twmul #(
         poison = 1'b0;
         if (mc_scale) begin
           operand_a = {mc_words[mul*LANE_W+WORD_W+:RES_W], mc_words[mul*LANE_W+:WORD_W]};
-          operand_b = {cnst_res, mc_cnst};
+          operand_b = {mc_cnst_res, mc_cnst};
           poison = mc_words[mul*LANE_W+LANE_W-1];
         end else if (mc_radix4) begin
           if (mul < EIGHTH) begin

@@ -78,6 +78,7 @@ module tb_key;
   reg                                     tw_rd_slot = 1'b0;
   reg  [                             7:0] tw_rd_beat = '0;
   wire [                           511:0] tw_rd_data;
+  wire [                        16*7-1:0] tw_rd_res;
   wire                                    tw_rd_uncorr;
   reg                                     tw_release_valid = 1'b0;
   reg                                     tw_release_slot = 1'b0;
@@ -150,6 +151,7 @@ module tb_key;
       .tw_rd_slot       (tw_rd_slot),
       .tw_rd_beat       (tw_rd_beat),
       .tw_rd_data       (tw_rd_data),
+      .tw_rd_res        (tw_rd_res),
       .tw_rd_uncorr     (tw_rd_uncorr),
       .tw_release_valid (tw_release_valid),
       .tw_release_slot  (tw_release_slot),
@@ -581,6 +583,21 @@ module tb_key;
       u_key.read_beat(addr + 64 * beat, expect_beat);
       if (tw_rd_uncorr) uncorr_seen = 1;
       else if (tw_rd_data !== expect_beat) fail($sformatf("slot %0d beat %0d differs", slot, beat));
+      for (int word = 0; word < 16; word++) begin
+        if (!tw_rd_uncorr && tw_rd_res[word*7+:7] !== 7'(tw_rd_data[word*32+:32] % 127)) begin
+          fail($sformatf("slot %0d beat %0d word %0d residue", slot, beat, word));
+        end
+      end
+      // An upset of the read register after the decoder leaves a word that no longer matches the
+      // residue the NTT unit checks it against.
+      if (beat == 1 && !tw_rd_uncorr) begin
+        dut.u_twid.rd_data_reg[3*32+9] = !dut.u_twid.rd_data_reg[3*32+9];
+        #1;
+        if (tw_rd_res[3*7+:7] === 7'(tw_rd_data[3*32+:32] % 127)) begin
+          fail("read register upset keeps a matching residue");
+        end
+        dut.u_twid.rd_data_reg[3*32+9] = !dut.u_twid.rd_data_reg[3*32+9];
+      end
     end
   endtask
 

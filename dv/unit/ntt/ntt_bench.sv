@@ -29,6 +29,15 @@ module ntt_bench #(
   localparam C_TIMING = 11;
   localparam C_POISON = 12;
   localparam C_CHECKPOISON = 13;
+  localparam C_UPSET = 14;
+
+  // upset targets: fields of the next micro-operation, then registers of the running slot
+  localparam U_UOP_Q = 0;
+  localparam U_UOP_CNST = 1;
+  localparam U_Q = 2;
+  localparam U_Q_RES = 3;
+  localparam U_CNST = 4;
+  localparam U_CNST_RES = 5;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -82,6 +91,7 @@ module ntt_bench #(
   wire                                    tw_rd_slot;
   wire [                             7:0] tw_rd_beat;
   reg  [             `LMF_AXI_DATA_W-1:0] tw_rd_data = '0;
+  reg  [                    16*7-1:0] tw_rd_res = '0;
   reg                                     tw_rd_uncorr = 1'b0;
   wire                                    tw_release_valid;
   wire                                    tw_release_slot;
@@ -141,6 +151,7 @@ module ntt_bench #(
       .tw_rd_slot      (tw_rd_slot),
       .tw_rd_beat      (tw_rd_beat),
       .tw_rd_data      (tw_rd_data),
+      .tw_rd_res       (tw_rd_res),
       .tw_rd_uncorr    (tw_rd_uncorr),
       .tw_release_valid(tw_release_valid),
       .tw_release_slot (tw_release_slot),
@@ -156,6 +167,8 @@ module ntt_bench #(
   integer fill_min = 20;
   integer fill_max = 200;
   integer errors = 0;
+  integer uop_upset_field = -1;  // field of the next micro-operation to upset
+  integer uop_upset_bit = 0;
   integer cycle = 0;
   string casedir;
   string script;
@@ -209,7 +222,9 @@ module ntt_bench #(
         integer index;
         index = mem_index(rd_pipe_addr[RD_LAT-2][`LMF_PAGE_W+1:2],
                           rd_pipe_addr[RD_LAT-2][1:0], lane);
-        row[lane*40+:40] = {mem_poison[index], res127(mem_data[index]), mem_data[index]};
+        row[lane*40+:40] = {
+          mem_poison[index], res127(mem_data[index]) ^ {6'd0, mem_poison[index]}, mem_data[index]
+        };
       end
       rd_rsp_rdata <= row;
     end
@@ -233,7 +248,10 @@ module ntt_bench #(
           index = mem_index(wr_req_page, wr_req_bank, lane);
           mem_data[index] = wr_req_wdata[lane*40+:32];
           mem_poison[index] = wr_req_wdata[lane*40+39];
-          if (res127(wr_req_wdata[lane*40+:32]) != wr_req_wdata[lane*40+32+:7]) mismatch = 1'b1;
+          if (!wr_req_wdata[lane*40+39]
+              && res127(wr_req_wdata[lane*40+:32]) != wr_req_wdata[lane*40+32+:7]) begin
+            mismatch = 1'b1;
+          end
         end
       end
       if (mismatch) begin
@@ -329,6 +347,7 @@ module ntt_bench #(
   integer fill_fault = 0;
   integer tw_reads = 0;
   integer tw_uncorr_at = -1;
+  integer tw_flip_at = -1;  // twiddle read whose word 0 has bit 20 flipped after its residue
   integer uncorr_cycle = -10;
   reg [1:0] tw_rd_pipe_valid = 2'b00;
   reg [8:0] tw_rd_pipe_addr[0:1];
@@ -432,11 +451,17 @@ module ntt_bench #(
       for (word = 0; word < 16; word = word + 1) begin
         tw_rd_data[word*32+:32] <= slot_mem[tw_rd_pipe_addr[0][8]*TABLE_BEATS*16
                                             + tw_rd_pipe_addr[0][7:0]*16 + word];
+        tw_rd_res[word*7+:7] <= res127(slot_mem[tw_rd_pipe_addr[0][8]*TABLE_BEATS*16
+                                                + tw_rd_pipe_addr[0][7:0]*16 + word]);
       end
       // Reads already on their way when the slot was invalidated are allowed.
       if (!tw_slot_ready[tw_rd_pipe_addr[0][8]] && cycle > uncorr_cycle + 3) begin
         $display("FAIL read of slot %0d before its fill", tw_rd_pipe_addr[0][8]);
         errors = errors + 1;
+      end
+      if (tw_reads == tw_flip_at) begin
+        tw_rd_data[20] <= !slot_mem[tw_rd_pipe_addr[0][8]*TABLE_BEATS*16
+                                    + tw_rd_pipe_addr[0][7:0]*16][20];
       end
       if (tw_reads == tw_uncorr_at) begin
         tw_rd_uncorr <= 1'b1;
@@ -593,6 +618,14 @@ module ntt_bench #(
     `LMF_UOP_QINV(uop) = qinv[31:0];
     `LMF_UOP_CNST(uop) = cnst[31:0];
     `LMF_UOP_ADDR(uop) = table_id << 16;
+    `LMF_UOP_QRES(uop) = q % 127;
+    `LMF_UOP_CRES(uop) = cnst % 127;
+    case (uop_upset_field)
+      U_UOP_Q: `LMF_UOP_Q(uop) ^= 32'd1 << uop_upset_bit;
+      U_UOP_CNST: `LMF_UOP_CNST(uop) ^= 32'd1 << uop_upset_bit;
+      default: ;
+    endcase
+    uop_upset_field = -1;
     op_src[tag] = src;
     op_dst[tag] = dst;
     op_scr[tag] = scr;
@@ -638,6 +671,30 @@ module ntt_bench #(
     join_none
   endtask
 
+  // One bit of a constant register of the running slot is flipped in place, as a single upset.
+  task automatic upset(input integer target, input integer bit_index, input integer delay);
+    integer slot;
+    if (target == U_UOP_Q || target == U_UOP_CNST) begin
+      uop_upset_field = target;
+      uop_upset_bit = bit_index;
+      return;
+    end
+    wait_cycles(delay);
+    @(negedge clk);
+    slot = dut.u_ctrl.valid_reg[1] ? 1 : 0;
+    case (target)
+      U_Q: dut.u_ctrl.q_reg[slot] = dut.u_ctrl.q_reg[slot] ^ (32'd1 << bit_index);
+      U_Q_RES: dut.u_ctrl.q_res_reg[slot] = dut.u_ctrl.q_res_reg[slot] ^ (7'd1 << bit_index);
+      U_CNST: dut.u_ctrl.cnst_reg[slot] = dut.u_ctrl.cnst_reg[slot] ^ (32'd1 << bit_index);
+      U_CNST_RES:
+      dut.u_ctrl.cnst_res_reg[slot] = dut.u_ctrl.cnst_res_reg[slot] ^ (7'd1 << bit_index);
+      default: begin
+        $display("FAIL unknown upset target %0d", target);
+        errors = errors + 1;
+      end
+    endcase
+  endtask
+
   task automatic check_poison(input integer base, input integer np, input integer expect_any);
     integer row;
     integer lane;
@@ -676,7 +733,7 @@ module ntt_bench #(
       end
       case (command)
         C_LOAD, C_CHECK, C_TABLE, C_WAIT, C_KILL, C_FAULT, C_IDLE, C_TIMING, C_POISON,
-        C_CHECKPOISON, C_MUL, C_ISSUE: begin
+        C_CHECKPOISON, C_MUL, C_ISSUE, C_UPSET: begin
           for (index = 0; index < 16; index = index + 1) field[index] = 0;
         end
         default: ;
@@ -716,6 +773,7 @@ module ntt_bench #(
           case (field[0])
             1: core_fault_at = cycle + field[1];
             2: tw_uncorr_at = tw_reads + field[1];
+            5: tw_flip_at = tw_reads + field[1];
             3: fill_fault = 1;
             4: wr_fault_at = wr_count + field[1];
             default: ;
@@ -749,6 +807,10 @@ module ntt_bench #(
         C_CHECKPOISON: begin
           count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
           check_poison(field[0], field[1], field[2]);
+        end
+        C_UPSET: begin
+          count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
+          upset(field[0], field[1], field[2]);
         end
         C_END: ;
         default: begin

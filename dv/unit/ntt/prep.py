@@ -11,7 +11,9 @@ MODEL_PAGES = 2048
 
 # script commands, as read by ntt_bench
 END, LOAD, TABLE, ISSUE, WAIT, CHECK, MUL, KILL, FAULT, IDLE, CLEARTAGS, TIMING, POISON, \
-    CHECKPOISON = range(14)
+    CHECKPOISON, UPSET = range(15)
+# upset targets, as numbered in ntt_bench
+U_UOP_Q, U_UOP_CNST, U_Q, U_Q_RES, U_CNST, U_CNST_RES = range(6)
 OP_FWD, OP_INV = 0x20, 0x21
 ST_CLEAN, ST_RESIDUE, ST_UNCORR, ST_BUSERR, ST_ABORTED = 0, 1, 2, 3, 4
 
@@ -382,6 +384,33 @@ def main_small(outdir):
     cases.wait(t, ST_RESIDUE)
     cases.wait(cases.issue(False, primes[1], n, pf[0], pf[1], pf[2], tag=t, retry=1))
     cases.check(ntt_ref(d, primes[1], n), pf[1], n)
+
+    # upsets of the constants: a field flipped after its residue was formed stands for an upset
+    # between the expander and the unit, and the slot registers are flipped while rows stream
+    upsets = [(U_UOP_Q, 30), (U_UOP_Q, 0), (U_Q, 30), (U_Q, 3), (U_Q_RES, 6), (U_Q_RES, 0),
+              (U_UOP_CNST, 17), (U_CNST, 30), (U_CNST, 0), (U_CNST_RES, 6), (U_CNST_RES, 1)]
+    values = intt_ref(d, primes[1], n)
+    for target, bit in upsets:
+        inverse = target in (U_UOP_CNST, U_CNST, U_CNST_RES)
+        expect = values if inverse else ntt_ref(d, primes[1], n)
+        in_flight = target not in (U_UOP_Q, U_UOP_CNST)
+        if not in_flight:
+            cases.emit(UPSET, target, bit, 0)
+        t = cases.issue(inverse, primes[1], n, pf[0], pf[1], pf[2])
+        if in_flight:
+            cases.emit(UPSET, target, bit, 100)
+        cases.wait(t, ST_RESIDUE)
+        cases.wait(cases.issue(inverse, primes[1], n, pf[0], pf[1], pf[2], tag=t, retry=1))
+        cases.check(expect, pf[1], n)
+
+    # a twiddle word upset after the streamer formed its residue, in a lane-vector beat and in a
+    # row-factor beat
+    for read in (3, 40):
+        cases.emit(FAULT, 5, read)
+        t = cases.issue(False, primes[1], n, pf[0], pf[1], pf[2])
+        cases.wait(t, ST_RESIDUE)
+        cases.wait(cases.issue(False, primes[1], n, pf[0], pf[1], pf[2], tag=t, retry=1))
+        cases.check(ntt_ref(d, primes[1], n), pf[1], n)
 
     # uncorrectable twiddle beat, error fill, write-port recheck failure
     cases.emit(FAULT, 2, 40)
