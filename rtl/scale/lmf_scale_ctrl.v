@@ -11,7 +11,7 @@ module lmf_scale_ctrl #(
     input  wire                     iss_valid,
     output wire                     iss_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Handles, QINV, the high bits of MU, CNST, ADDR and STRIDE are not needed here.
+    // Handles, QINV, the high bits of MU, CNST, ADDR, STRIDE and CRES are not needed here.
     input  wire [   `LMF_UOP_W-1:0] iss_uop,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [   `LMF_TAG_W-1:0] iss_tag,
@@ -112,6 +112,12 @@ module lmf_scale_ctrl #(
   reg     [      WORD_W-1:0] half_base_reg       [0:1];
   reg     [       RES_W-1:0] half_base_res_reg   [0:1];
 
+  // RESIDUES CARRIED FROM THE EXPANDER
+  reg     [       RES_W-1:0] q_carried_reg       [0:1];
+  reg     [       RES_W-1:0] mu_carried_reg      [0:1];
+  reg     [       RES_W-1:0] imm_carried_reg     [0:1];
+  reg     [             1:0] guard_err_reg;
+
   // SETUP PIPELINE
   reg     [SETUP_STAGES-1:0] setup_valid_reg;
   reg     [SETUP_STAGES-1:0] setup_slot_reg;
@@ -197,7 +203,7 @@ module lmf_scale_ctrl #(
       .slot_tag   (slot_tag),
       .streams_fin(streams_fin),
       .busy       (busy),
-      .set_residue(set_residue),
+      .set_residue(set_residue | guard_err_reg),
       .set_uncorr (set_uncorr),
       .set_fatal  (set_fatal)
   );
@@ -216,6 +222,9 @@ module lmf_scale_ctrl #(
       last_limb_reg[accept_slot] <= cnt;
       kind_reg[accept_slot] <= op_kind;
       q_reg[accept_slot] <= `LMF_UOP_Q(iss_uop);
+      q_carried_reg[accept_slot] <= `LMF_UOP_QRES(iss_uop);
+      mu_carried_reg[accept_slot] <= `LMF_UOP_MRES(iss_uop);
+      imm_carried_reg[accept_slot] <= `LMF_UOP_IRES(iss_uop);
       imm_reg[accept_slot] <= imm;
       mu_reg[accept_slot] <= mu[MU_W-1:0];
       base_log_reg[accept_slot] <= base_log;
@@ -235,9 +244,10 @@ module lmf_scale_ctrl #(
   wire [FIELD_W-1:0] early_window_bits = window_bits_reg[early_slot];
   reg  [ WORD_W-1:0] offset_next;
   wire               late_slot = setup_slot_reg[1];
-  wire [  RES_W-1:0] q_res;
+  wire [  RES_W-1:0] late_q_res = q_carried_reg[late_slot];
   wire [  RES_W-1:0] imm_res;
-  wire [  RES_W-1:0] half_res;
+  wire [  RES_W-1:0] window_imm_res;
+  reg  [  RES_W-1:0] half_res;
   wire [  RES_W-1:0] offset_res;
   wire [  RES_W-1:0] wrap_res;
   wire [  RES_W-1:0] half_base_res;
@@ -270,26 +280,30 @@ module lmf_scale_ctrl #(
     setup_half_base_reg <= WORD_ONE << (early_base - FIELD_ONE);
   end
 
+  // The multiplier of RDIV and QREM keeps the residue carried with IMM. Only B^l of a
+  // decomposition is formed here, from the guarded field registers.
   lmf_res127 #(
       .WIDTH(WORD_W)
-  ) u_q_res (
-      .value  (q_reg[late_slot]),
-      .residue(q_res)
-  );
-
-  lmf_res127 #(
-      .WIDTH(WORD_W)
-  ) u_imm_res (
+  ) u_window_imm_res (
       .value  (setup_imm_reg),
-      .residue(imm_res)
+      .residue(window_imm_res)
   );
 
-  lmf_res127 #(
-      .WIDTH(WORD_W)
-  ) u_half_res (
-      .value  (setup_half_reg),
-      .residue(half_res)
-  );
+  assign imm_res = (kind_reg[late_slot] == KIND_DECOMP) ? window_imm_res
+                                                         : imm_carried_reg[late_slot];
+
+  // floor(q/2) of an odd q has the residue (res(q) - 1) * 64, because 64 is the inverse of 2
+  // modulo 127. Taking it from the carried residue leaves the half register checked too.
+  reg [RES_W+5:0] half_scaled;
+  reg [  RES_W:0] half_sum;
+
+  always @* begin
+    half_scaled = {((late_q_res == {RES_W{1'b0}}) ? 7'd126 : (late_q_res - 7'd1)), 6'd0};
+    half_sum = {1'b0, half_scaled[RES_W-1:0]} + {2'b00, half_scaled[RES_W+:RES_W-1]};
+    half_res = half_sum[RES_W-1:0] + {{(RES_W - 1) {1'b0}}, half_sum[RES_W]};
+    if (half_res == 7'd127) half_res = {RES_W{1'b0}};
+    if (kind_reg[late_slot] == KIND_QREM) half_res = {RES_W{1'b0}};
+  end
 
   lmf_res127 #(
       .WIDTH(WORD_W)
@@ -314,7 +328,7 @@ module lmf_scale_ctrl #(
 
   always @(posedge clk) begin
     if (setup_valid_reg[SETUP_STAGES-1]) begin
-      q_res_reg[late_slot]         <= q_res;
+      q_res_reg[late_slot]         <= late_q_res;
       imm_eff_reg[late_slot]       <= setup_imm_reg;
       imm_res_reg[late_slot]       <= imm_res;
       half_reg[late_slot]          <= setup_half_reg;
@@ -327,8 +341,59 @@ module lmf_scale_ctrl #(
     end
   end
 
-  // SLOT OUTPUTS
+  // CONSTANT GUARD
+  // Held constants are compared with the residues carried from the expander, and the decomposition
+  // fields, which are copies of IMM bits, with the IMM register itself. A mismatch fails the
+  // operation in the cycle after next.
   genvar index;
+  generate
+    for (index = 0; index < 2; index = index + 1) begin : g_guard
+      wire [    RES_W-1:0] held_q_res;
+      wire [    RES_W-1:0] held_mu_res;
+      wire [    RES_W-1:0] held_imm_res;
+      wire [2*FIELD_W-1:0] held_window;
+      wire                 fields_bad;
+
+      lmf_res127 #(
+          .WIDTH(WORD_W)
+      ) u_held_q_res (
+          .value  (q_reg[index]),
+          .residue(held_q_res)
+      );
+
+      lmf_res127 #(
+          .WIDTH(MU_W)
+      ) u_held_mu_res (
+          .value  (mu_reg[index]),
+          .residue(held_mu_res)
+      );
+
+      lmf_res127 #(
+          .WIDTH(WORD_W)
+      ) u_held_imm_res (
+          .value  (imm_reg[index]),
+          .residue(held_imm_res)
+      );
+
+      assign held_window = base_log_reg[index] * levels_reg[index];
+      assign fields_bad = (base_log_reg[index] != imm_reg[index][FIELD_W-1:0])
+          || (levels_reg[index] != imm_reg[index][8+:FIELD_W])
+          || (window_bits_reg[index] != ((kind_reg[index] == KIND_DECOMP) ?
+                                          held_window[FIELD_W-1:0] : {FIELD_W{1'b0}}));
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          guard_err_reg[index] <= 1'b0;
+        end else begin
+          guard_err_reg[index] <= slot_valid[index] && ((held_q_res != q_carried_reg[index])
+              || (held_mu_res != mu_carried_reg[index]) || (held_imm_res != imm_carried_reg[index])
+              || fields_bad);
+        end
+      end
+    end
+  endgenerate
+
+  // SLOT OUTPUTS
   generate
     for (index = 0; index < 2; index = index + 1) begin : g_slot
       assign slot_rows_log[index*LOGN_W+:LOGN_W]      = rows_log_reg[index];

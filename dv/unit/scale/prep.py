@@ -6,13 +6,18 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "mau"))
 from prep import (C_CHECK, C_END, C_FAULT, C_IDLE, C_ISSUE, C_KILL, C_LOAD, C_PAGES,  # noqa: E402
-                  C_RESET, C_STALL, C_WAIT, C_WRERR, C_XERR, POISON, ST_ABORTED, ST_CLEAN,
+                  C_RESET, C_STALL, C_UPSET, C_WAIT, C_WRERR, C_XERR, POISON, ST_ABORTED, ST_CLEAN,
                   ST_RESIDUE, ST_UNCORR, Prime, prime_near)
 
 LANES = 16
 PAGES = 2048
 MASK = (1 << 32) - 1
 OPS = {"DECOMP": 0x40, "RDIV": 0x41, "QREM": 0x42}
+
+# upset targets of C_UPSET, as numbered in scale_bench.sv
+U_UOP_Q, U_UOP_IMM, U_UOP_MU, U_Q, U_Q_RES, U_MU, U_MU_RES, U_IMM, U_IMM_RES = range(9)
+U_BASE_LOG, U_LEVELS, U_WINDOW, U_HALF, U_IMM_EFF = range(9, 14)
+U_FIELDS = (U_UOP_Q, U_UOP_IMM, U_UOP_MU)
 
 
 def rdiv(x, imm, q):
@@ -234,6 +239,38 @@ def unit_script(outdir, name, full):
             s.handle(160 + limb, logn)
         tag = s.issue(op, p, logn, 160, 0, cnt=cnt, imm=imm)
         s.emit(C_FAULT, 1, 0, select, 40, 30)
+        s.emit(C_WAIT, tag, ST_RESIDUE)
+        s.model(op, p, logn, 160, 0, cnt=cnt, imm=imm)
+        s.issue(op, p, logn, 160, 0, cnt=cnt, imm=imm, tag=tag, retry=1)
+        s.emit(C_WAIT, tag, ST_CLEAN)
+        for limb in range(cnt + 1):
+            s.check(160 + limb)
+
+    # UPSET CONSTANTS AND REISSUE
+    # A field of the micro-operation is flipped after its residue was formed, which stands for an
+    # upset anywhere between the expander and the unit. The slot registers are flipped in place
+    # while rows stream.
+    rdiv_imm = 5555
+    decomp_imm = gadget(5, 2)
+    upsets = [(U_UOP_Q, 30, "RDIV"), (U_UOP_IMM, 9, "RDIV"), (U_UOP_MU, 40, "QREM"),
+              (U_UOP_IMM, 1, "DECOMP"), (U_Q, 30, "RDIV"), (U_Q_RES, 6, "QREM"),
+              (U_MU, 43, "RDIV"), (U_MU_RES, 0, "RDIV"), (U_IMM, 2, "RDIV"),
+              (U_IMM_RES, 3, "QREM"), (U_BASE_LOG, 1, "DECOMP"), (U_LEVELS, 0, "DECOMP"),
+              (U_WINDOW, 2, "DECOMP"), (U_HALF, 4, "RDIV"), (U_IMM_EFF, 5, "RDIV"),
+              (U_IMM_EFF, 0, "QREM")]
+    if full:
+        upsets += [(U_UOP_Q, 0, "DECOMP"), (U_Q, 0, "QREM"), (U_MU, 0, "QREM"),
+                   (U_IMM, 31, "QREM"), (U_HALF, 30, "DECOMP")]
+    for target, bit, op in upsets:
+        cnt = 1 if op != "RDIV" else 0
+        imm = decomp_imm if op == "DECOMP" else rdiv_imm
+        for limb in range(cnt + 1):
+            s.handle(160 + limb, logn)
+        if target in U_FIELDS:
+            s.emit(C_UPSET, target, bit, 0)
+        tag = s.issue(op, p, logn, 160, 0, cnt=cnt, imm=imm)
+        if target not in U_FIELDS:
+            s.emit(C_UPSET, target, bit, 20)
         s.emit(C_WAIT, tag, ST_RESIDUE)
         s.model(op, p, logn, 160, 0, cnt=cnt, imm=imm)
         s.issue(op, p, logn, 160, 0, cnt=cnt, imm=imm, tag=tag, retry=1)

@@ -30,6 +30,23 @@ module scale_bench #(
   localparam C_RESET = 10;
   localparam C_STALL = 11;
   localparam C_IDLE = 12;
+  localparam C_UPSET = 14;
+
+  // upset targets: fields of the next micro-operation, then registers of the running slot
+  localparam U_UOP_Q = 0;
+  localparam U_UOP_IMM = 1;
+  localparam U_UOP_MU = 2;
+  localparam U_Q = 3;
+  localparam U_Q_RES = 4;
+  localparam U_MU = 5;
+  localparam U_MU_RES = 6;
+  localparam U_IMM = 7;
+  localparam U_IMM_RES = 8;
+  localparam U_BASE_LOG = 9;
+  localparam U_LEVELS = 10;
+  localparam U_WINDOW = 11;
+  localparam U_HALF = 12;
+  localparam U_IMM_EFF = 13;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -123,6 +140,8 @@ module scale_bench #(
   integer wr_stall_pct = 20;
   integer xlt_max = 6;
   integer errors = 0;
+  integer uop_upset_field = -1;  // field of the next micro-operation to upset
+  integer uop_upset_bit = 0;
   integer cycle = 0;
   integer self_conflicts = 0;
   integer writes = 0;
@@ -154,7 +173,7 @@ module scale_bench #(
   function automatic [`LMF_LANE_W-1:0] read_word(input integer index);
     reg [31:0] value;
     value = mem_data[index];
-    read_word = {mem_poison[index], 7'(value % 127), value};
+    read_word = {mem_poison[index], 7'(value % 127) ^ {6'd0, mem_poison[index]}, value};
   endfunction
 
   reg [RD_LAT-1:0] rd_pipe_valid[0:PORTS-2];
@@ -227,7 +246,10 @@ module scale_bench #(
           index = mem_index(req_page[WRITE_PORT], req_bank[WRITE_PORT], lane);
           mem_data[index] = wr_wdata[lane*`LMF_LANE_W+:32];
           mem_poison[index] = wr_wdata[lane*`LMF_LANE_W+`LMF_LANE_W-1];
-          if (wr_wdata[lane*`LMF_LANE_W+32+:7] != 7'(wr_wdata[lane*`LMF_LANE_W+:32] % 127)) mismatch = 1'b1;
+          if (!wr_wdata[lane*`LMF_LANE_W+`LMF_LANE_W-1]
+              && wr_wdata[lane*`LMF_LANE_W+32+:7] != 7'(wr_wdata[lane*`LMF_LANE_W+:32] % 127)) begin
+            mismatch = 1'b1;
+          end
         end
         if (writes == wr_fault_at) mismatch = 1'b1;
         writes = writes + 1;
@@ -359,6 +381,17 @@ module scale_bench #(
     `LMF_UOP_MU(uop) = mu;
     `LMF_UOP_CNST(uop) = cnst;
     `LMF_UOP_IMM(uop) = imm;
+    `LMF_UOP_QRES(uop) = q % 127;
+    `LMF_UOP_MRES(uop) = mu % 127;
+    `LMF_UOP_CRES(uop) = cnst % 127;
+    `LMF_UOP_IRES(uop) = imm % 127;
+    case (uop_upset_field)
+      U_UOP_Q: `LMF_UOP_Q(uop) ^= 32'd1 << uop_upset_bit;
+      U_UOP_IMM: `LMF_UOP_IMM(uop) ^= 32'd1 << uop_upset_bit;
+      U_UOP_MU: `LMF_UOP_MU(uop) ^= 64'd1 << uop_upset_bit;
+      default: ;
+    endcase
+    uop_upset_field = -1;
     tag_uop[tag] = uop;
     expect_count[tag] = cpl_count[tag] + 1;
     @(negedge clk);
@@ -373,6 +406,36 @@ module scale_bench #(
     iss_valid = 1'b0;
     iss_uop = '0;
     iss_retry = 1'b0;
+  endtask
+
+  // One bit of a constant register of the running slot is flipped in place, as a single upset.
+  task automatic upset(input integer target, input integer bit_index, input integer delay);
+    integer slot;
+    if (target == U_UOP_Q || target == U_UOP_IMM || target == U_UOP_MU) begin
+      uop_upset_field = target;
+      uop_upset_bit = bit_index;
+      return;
+    end
+    wait_cycles(delay);
+    @(negedge clk);
+    slot = dut.u_ctrl.u_slots.valid_reg[1] ? 1 : 0;
+    case (target)
+      U_Q: dut.u_ctrl.q_reg[slot] ^= 32'd1 << bit_index;
+      U_Q_RES: dut.u_ctrl.q_carried_reg[slot] ^= 7'd1 << bit_index;
+      U_MU: dut.u_ctrl.mu_reg[slot] ^= 44'd1 << bit_index;
+      U_MU_RES: dut.u_ctrl.mu_carried_reg[slot] ^= 7'd1 << bit_index;
+      U_IMM: dut.u_ctrl.imm_reg[slot] ^= 32'd1 << bit_index;
+      U_IMM_RES: dut.u_ctrl.imm_carried_reg[slot] ^= 7'd1 << bit_index;
+      U_BASE_LOG: dut.u_ctrl.base_log_reg[slot] ^= 5'd1 << bit_index;
+      U_LEVELS: dut.u_ctrl.levels_reg[slot] ^= 5'd1 << bit_index;
+      U_WINDOW: dut.u_ctrl.window_bits_reg[slot] ^= 5'd1 << bit_index;
+      U_HALF: dut.u_ctrl.half_reg[slot] ^= 32'd1 << bit_index;
+      U_IMM_EFF: dut.u_ctrl.imm_eff_reg[slot] ^= 32'd1 << bit_index;
+      default: begin
+        $display("FAIL unknown upset target %0d", target);
+        errors = errors + 1;
+      end
+    endcase
   endtask
 
   task automatic wait_done(input integer tag, input integer status);
@@ -541,6 +604,10 @@ module scale_bench #(
         C_IDLE: begin
           count = $fscanf(fd, "%d", field[0]);
           wait_cycles(field[0]);
+        end
+        C_UPSET: begin
+          count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
+          upset(field[0], field[1], field[2]);
         end
         C_END: ;
         default: begin
