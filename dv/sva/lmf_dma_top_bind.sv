@@ -57,14 +57,14 @@ bind lmf_dma_top lmf_dma_top_chk #(
     .kill_valid(kill_valid),
     .kill_ack(kill_ack),
     .dma_idle(dma_idle),
-    .store_out_valid(store_out_valid),
-    .store_out_ready(store_out_ready),
+    .store_out_valid(u_stage.store_out_valid),
+    .store_out_ready(u_stage.store_out_ready),
     .store_out_payload({
-      store_out_buffer,
-      store_out_op,
-      store_out_addr,
-      store_out_split,
-      store_out_first_beats,
-      store_out_drop
+      u_stage.store_out_buffer,
+      u_stage.store_out_op,
+      u_stage.store_out_addr,
+      u_stage.store_out_split,
+      u_stage.store_out_first_beats,
+      u_stage.store_out_drop
     })
 );

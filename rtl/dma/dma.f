@@ -15,4 +15,7 @@ rtl/dma/lmf_dma_drain.v
 rtl/dma/lmf_dma_store.v
 rtl/dma/lmf_dma_wr.v
 rtl/dma/lmf_dma_ring.v
+rtl/dma/lmf_dma_front.v
+rtl/dma/lmf_dma_rowbuf.v
+rtl/dma/lmf_dma_stage.v
 rtl/dma/lmf_dma_top.v

@@ -116,13 +116,10 @@ module lmf_dma_top #(
   localparam CHUNK_BEATS = `LMF_BURST_BEATS;
   localparam BEAT_WORDS = 16;
   localparam CODE_BEAT_W = BEAT_WORDS * `LMF_CODE_W;
-  localparam RAM_DEPTH = BUFFERS * CHUNK_BEATS;
   localparam PAGES_W = CHUNK_PAGES * `LMF_PAGE_W;
-  localparam PAYLOAD_W = 1 + `LMF_CNT_W + `LMF_LOGN_W + `LMF_ADDR_W + `LMF_WORD_W + `LMF_TAG_W;
   localparam AR_W = ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W;
   localparam AW_W = ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W + BUFFER_W + 4 + 5 + 1 + 2;
   localparam BUS_W = `LMF_AXI_ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W;
-  localparam STORE_W = BUFFER_W + 2 + PAGES_W + `LMF_BANK_W + `LMF_ADDR_W + 1 + 5;
   localparam R_W = 1 + 2 + BUFFER_W + 4 + 2 + 1 + 1 + `LMF_AXI_DATA_W + 2 + 1;
   localparam [5:0] CREDITS_MAX = IDS;
   localparam [4:0] FULL_BEATS = CHUNK_BEATS;
@@ -137,48 +134,17 @@ module lmf_dma_top #(
   // ---------------------------------------------------------------------------------------------
   // DECLARATIONS
   // ---------------------------------------------------------------------------------------------
-  wire [3:0] unused_killed;
-  wire [1:0] unused_store_queue_count;
-  wire unused_aw_queue_ready;
   wire [1:0] unused_r_queue_count;
-  wire unused_drain_queue_ready;
-  wire [5:0] unused_drain_queue_count;
-  wire iss_store;
-  wire [PAYLOAD_W-1:0] iss_payload;
-  wire plan_valid;
-  wire plan_ready;
-  wire [1:0] plan_op;
-  wire [PAYLOAD_W-1:0] plan_payload;
-  wire plan_store;
-  wire [`LMF_CNT_W-1:0] plan_cnt;
-  wire [`LMF_LOGN_W-1:0] plan_logn;
-  wire [`LMF_ADDR_W-1:0] plan_addr;
-  wire [`LMF_WORD_W-1:0] plan_stride;
-  wire [`LMF_TAG_W-1:0] plan_tag;
-  wire issued_valid;
-  wire [1:0] issued_op;
   wire [3:0] done_valid;
   wire [7:0] done_op;
   wire [3:0] set_buserr;
-  wire [3:0] set_uncorr;
   wire [3:0] set_residue;
   wire [3:0] op_stop;
   wire ops_busy;
   wire ring_kill_busy;
-  wire walk_start;
-  wire [`LMF_TAG_W-1:0] walk_tag;
-  wire [`LMF_OPND_W-1:0] walk_opnd;
-  wire [`LMF_CNT_W-1:0] walk_cnt;
-  wire [2:0] walk_blocks_log;
-  wire walk_flush;
-  wire walk_quiet;
-  wire head_valid;
-  wire [`LMF_BLOCK_PAGES*`LMF_PAGE_W-1:0] head_pages;
-  wire head_err;
-  wire head_pop;
   wire chunk_valid;
-  wire chunk_ready;
   wire chunk_fire;
+  wire chunk_ready;
   wire [1:0] chunk_op;
   wire chunk_store;
   wire [BUFFER_W-1:0] chunk_buffer;
@@ -188,7 +154,6 @@ module lmf_dma_top #(
   wire chunk_split;
   wire [4:0] chunk_first_beats;
   wire [BUFFERS-1:0] buffer_free;
-  wire plan_idle;
   wire id_free_any;
   wire [ID_W-1:0] id_free;
   wire id_alloc;
@@ -217,7 +182,6 @@ module lmf_dma_top #(
   reg [5:0] credits_reg;
   reg [5:0] credits_next;
   wire load_credit;
-  wire store_credit;
   wire load_ready;
   wire load_fire;
   wire store_queue_ready;
@@ -225,45 +189,19 @@ module lmf_dma_top #(
   reg [AR_W-1:0] ar_second_reg;
   wire [AR_W-1:0] ar_load;
   wire [`LMF_ADDR_W-1:0] split_addr;
-  reg [1:0] meta_op_reg[0:BUFFERS-1];
-  reg [PAGES_W-1:0] meta_pages_reg[0:BUFFERS-1];
-  reg [`LMF_BANK_W-1:0] meta_bank_reg[0:BUFFERS-1];
-  wire store_queue_valid;
-  wire [STORE_W-1:0] store_queue_head;
-  wire store_take;
-  wire [BUFFER_W-1:0] store_in_buffer;
-  wire [1:0] store_in_op;
-  wire [PAGES_W-1:0] store_in_pages;
-  wire [`LMF_BANK_W-1:0] store_in_bank;
-  wire [`LMF_ADDR_W-1:0] store_in_addr;
-  wire store_in_split;
-  wire [4:0] store_in_first_beats;
   wire stage_wr_valid;
   wire [BUFFER_W+3:0] stage_wr_addr;
   wire [CODE_BEAT_W-1:0] stage_wr_data;
-  wire store_out_valid;
-  wire store_out_ready;
   wire [BUFFER_W-1:0] store_out_buffer;
   wire [1:0] store_out_op;
-  wire [`LMF_ADDR_W-1:0] store_out_addr;
   wire store_out_split;
-  wire [4:0] store_out_first_beats;
-  wire store_out_drop;
   wire [3:0] store_set_uncorr;
   wire [3:0] store_set_residue;
-  wire store_idle;
   wire aw_drop;
   wire aw_alloc;
-  reg aw_second_valid_reg;
-  reg [AW_W-1:0] aw_second_reg;
-  wire aw_push;
-  wire [AW_W-1:0] aw_push_data;
   wire aw_queue_valid;
   wire aw_queue_pop;
   wire [AW_W-1:0] aw_queue_head;
-  wire [2:0] aw_queue_count;
-  wire [`LMF_ADDR_W-1:0] store_split_addr;
-  wire [3:0] plan_set_uncorr;
   wire ring_ar_valid;
   wire ring_ar_ready;
   wire ring_aw_valid;
@@ -299,126 +237,46 @@ module lmf_dma_top #(
   wire r_pop;
   wire r_discard;
   wire r_write;
-  wire [CODE_BEAT_W-1:0] r_code;
   wire drain_push;
   wire r_release;
   reg b_valid_reg;
   reg [`LMF_AXI_ID_W-1:0] b_id_reg;
   reg [1:0] b_resp_reg;
   reg bready_reg;
-  wire drain_queue_valid;
-  wire [BUFFER_W-1:0] drain_queue_head;
-  wire drain_take;
-  wire drain_rd_valid;
-  wire drain_rd_grant;
-  wire [BUFFER_W+3:0] drain_rd_addr;
-  wire drain_free_valid;
-  wire [BUFFER_W-1:0] drain_free_index;
   wire drain_done_valid;
   wire [1:0] drain_done_op;
-  wire [3:0] drain_set_residue;
-  wire drain_idle;
-  wire w_rd_valid;
-  wire w_rd_grant;
-  wire [BUFFER_W+3:0] w_rd_addr;
-  wire w_free_valid;
-  wire [BUFFER_W-1:0] w_free_index;
-  wire [3:0] w_set_residue;
-  wire w_open;
+  wire [3:0] rowbuf_set_residue;
   wire w_idle;
-  wire [CODE_BEAT_W-1:0] buffer_rdata;
-  reg read_turn_reg;  // drain and write channel take turns when both ask
-  reg [BUFFERS-1:0] free_vector;
   reg idle_reg;
 
   // ---------------------------------------------------------------------------------------------
-  // OPERATIONS
+  // OPERATIONS, PLANNER AND TRANSLATION
   // ---------------------------------------------------------------------------------------------
 
-  assign iss_store = (`LMF_UOP_OP(iss_uop) == `LMF_OP_STORE);
-  assign iss_payload = {
-    iss_store,
-    `LMF_UOP_CNT(iss_uop),
-    `LMF_UOP_LOGN(iss_uop),
-    `LMF_UOP_ADDR(iss_uop),
-    `LMF_UOP_STRIDE(iss_uop),
-    iss_tag
-  };
-  assign {plan_store, plan_cnt, plan_logn, plan_addr, plan_stride, plan_tag} = plan_payload;
-
-  lmf_dma_ops #(
-      .PAYLOAD_W   (PAYLOAD_W),
-      .DONE_SOURCES(4),
-      .COUNT_W     (7)
-  ) u_ops (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .iss_valid      (iss_valid),
-      .iss_ready      (iss_ready),
-      .iss_ctx        (`LMF_UOP_CTX(iss_uop)),
-      .iss_tag        (iss_tag),
-      .iss_payload    (iss_payload),
-      .plan_valid     (plan_valid),
-      .plan_ready     (plan_ready),
-      .plan_op        (plan_op),
-      .plan_payload   (plan_payload),
-      .issued_valid   (issued_valid),
-      .issued_op      (issued_op),
-      .chunk_start    (chunk_fire),
-      .chunk_start_op (chunk_op),
-      .done_valid     (done_valid),
-      .done_op        (done_op),
-      .set_buserr     (set_buserr),
-      .set_uncorr     (set_uncorr),
-      .set_residue    (set_residue),
-      .op_stop        (op_stop),
-      .op_killed      (unused_killed),
-      .cpl_valid      (cpl_valid),
-      .cpl_tag        (cpl_tag),
-      .cpl_status     (cpl_status),
-      .kill_valid     (kill_valid),
-      .kill_ctx       (kill_ctx),
-      .kill_other_busy(ring_kill_busy),
-      .kill_ack       (kill_ack),
-      .busy           (ops_busy)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // PLANNER AND TRANSLATION
-  // ---------------------------------------------------------------------------------------------
-
-  lmf_dma_plan #(
+  lmf_dma_front #(
       .LANES      (LANES),
       .BUFFERS    (BUFFERS),
       .BUFFER_W   (BUFFER_W),
       .CHUNK_PAGES(CHUNK_PAGES)
-  ) u_plan (
+  ) u_front (
       .clk              (clk),
       .rst_n            (rst_n),
-      .plan_valid       (plan_valid),
-      .plan_ready       (plan_ready),
-      .plan_op          (plan_op),
-      .plan_store       (plan_store),
-      .plan_cnt         (plan_cnt),
-      .plan_logn        (plan_logn),
-      .plan_addr        (plan_addr),
-      .plan_stride      (plan_stride),
-      .plan_tag         (plan_tag),
-      .op_stop          (op_stop),
-      .issued_valid     (issued_valid),
-      .issued_op        (issued_op),
-      .set_uncorr       (plan_set_uncorr),
-      .walk_start       (walk_start),
-      .walk_tag         (walk_tag),
-      .walk_opnd        (walk_opnd),
-      .walk_cnt         (walk_cnt),
-      .walk_blocks_log  (walk_blocks_log),
-      .walk_flush       (walk_flush),
-      .walk_quiet       (walk_quiet),
-      .head_valid       (head_valid),
-      .head_pages       (head_pages),
-      .head_err         (head_err),
-      .head_pop         (head_pop),
+      .iss_valid        (iss_valid),
+      .iss_ready        (iss_ready),
+      .iss_uop          (iss_uop),
+      .iss_tag          (iss_tag),
+      .cpl_valid        (cpl_valid),
+      .cpl_tag          (cpl_tag),
+      .cpl_status       (cpl_status),
+      .xlt_req_valid    (xlt_req_valid),
+      .xlt_req_ready    (xlt_req_ready),
+      .xlt_req_tag      (xlt_req_tag),
+      .xlt_req_opnd     (xlt_req_opnd),
+      .xlt_req_limb     (xlt_req_limb),
+      .xlt_req_block    (xlt_req_block),
+      .xlt_rsp_valid    (xlt_rsp_valid),
+      .xlt_rsp_pages    (xlt_rsp_pages),
+      .xlt_rsp_err      (xlt_rsp_err),
       .chunk_valid      (chunk_valid),
       .chunk_ready      (chunk_ready),
       .chunk_op         (chunk_op),
@@ -430,32 +288,17 @@ module lmf_dma_top #(
       .chunk_split      (chunk_split),
       .chunk_first_beats(chunk_first_beats),
       .buffer_free      (buffer_free),
-      .idle             (plan_idle)
-  );
-
-  lmf_dma_xlt u_xlt (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start_valid     (walk_start),
-      .start_tag       (walk_tag),
-      .start_opnd      (walk_opnd),
-      .start_cnt       (walk_cnt),
-      .start_blocks_log(walk_blocks_log),
-      .flush           (walk_flush),
-      .quiet           (walk_quiet),
-      .xlt_req_valid   (xlt_req_valid),
-      .xlt_req_ready   (xlt_req_ready),
-      .xlt_req_tag     (xlt_req_tag),
-      .xlt_req_opnd    (xlt_req_opnd),
-      .xlt_req_limb    (xlt_req_limb),
-      .xlt_req_block   (xlt_req_block),
-      .xlt_rsp_valid   (xlt_rsp_valid),
-      .xlt_rsp_pages   (xlt_rsp_pages),
-      .xlt_rsp_err     (xlt_rsp_err),
-      .head_valid      (head_valid),
-      .head_pages      (head_pages),
-      .head_err        (head_err),
-      .head_pop        (head_pop)
+      .done_valid       (done_valid),
+      .done_op          (done_op),
+      .set_buserr       (set_buserr),
+      .set_uncorr       (store_set_uncorr),
+      .set_residue      (set_residue),
+      .op_stop          (op_stop),
+      .kill_valid       (kill_valid),
+      .kill_ctx         (kill_ctx),
+      .kill_other_busy  (ring_kill_busy),
+      .kill_ack         (kill_ack),
+      .busy             (ops_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -498,8 +341,6 @@ module lmf_dma_top #(
   );
 
   assign load_credit = ({1'b0, credits_reg} + (chunk_split ? 7'd2 : 7'd1)) <= {1'b0, CREDITS_MAX};
-  assign store_credit = ({1'b0, credits_reg} + (store_out_split ? 7'd2 : 7'd1))
-      <= {1'b0, CREDITS_MAX};
 
   always @* begin
     credits_next = credits_reg;
@@ -540,9 +381,6 @@ module lmf_dma_top #(
   always @(posedge clk) begin
     if (load_fire) begin
       ar_second_reg <= {id_free, split_addr, 3'b000, FULL_BEATS - chunk_first_beats - 5'd1};
-      meta_op_reg[chunk_buffer] <= chunk_op;
-      meta_pages_reg[chunk_buffer] <= chunk_pages;
-      meta_bank_reg[chunk_buffer] <= chunk_bank;
     end
   end
 
@@ -550,42 +388,24 @@ module lmf_dma_top #(
   // STORE CHUNKS, STAGING AND WRITE ADDRESS QUEUE
   // ---------------------------------------------------------------------------------------------
 
-  lmf_fifo #(
-      .WIDTH(STORE_W),
-      .DEPTH(2)
-  ) u_store_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(chunk_fire && chunk_store),
-      .s_ready(store_queue_ready),
-      .s_data({
-        chunk_buffer, chunk_op, chunk_pages, chunk_bank, chunk_addr, chunk_split, chunk_first_beats
-      }),
-      .m_valid(store_queue_valid),
-      .m_ready(store_take),
-      .m_data(store_queue_head),
-      .count(unused_store_queue_count)
-  );
-
-  assign {store_in_buffer, store_in_op, store_in_pages, store_in_bank, store_in_addr,
-          store_in_split, store_in_first_beats} = store_queue_head;
-
-  lmf_dma_store #(
+  lmf_dma_stage #(
       .LANES      (LANES),
       .BUFFER_W   (BUFFER_W),
-      .CHUNK_PAGES(CHUNK_PAGES)
-  ) u_store (
+      .CHUNK_PAGES(CHUNK_PAGES),
+      .ID_W       (ID_W),
+      .CREDITS    (IDS)
+  ) u_stage (
       .clk             (clk),
       .rst_n           (rst_n),
-      .in_valid        (store_queue_valid),
-      .in_ready        (store_take),
-      .in_buffer       (store_in_buffer),
-      .in_op           (store_in_op),
-      .in_pages        (store_in_pages),
-      .in_bank         (store_in_bank),
-      .in_addr         (store_in_addr),
-      .in_split        (store_in_split),
-      .in_first_beats  (store_in_first_beats),
+      .in_valid        (chunk_fire && chunk_store),
+      .in_ready        (store_queue_ready),
+      .in_buffer       (chunk_buffer),
+      .in_op           (chunk_op),
+      .in_pages        (chunk_pages),
+      .in_bank         (chunk_bank),
+      .in_addr         (chunk_addr),
+      .in_split        (chunk_split),
+      .in_first_beats  (chunk_first_beats),
       .op_stop         (op_stop),
       .spm_rd_req_valid(spm_rd_req_valid),
       .spm_rd_req_ready(spm_rd_req_ready),
@@ -597,78 +417,19 @@ module lmf_dma_top #(
       .wr_valid        (stage_wr_valid),
       .wr_addr         (stage_wr_addr),
       .wr_data         (stage_wr_data),
-      .out_valid       (store_out_valid),
-      .out_ready       (store_out_ready),
+      .id_free_any     (id_free_any),
+      .id_free         (id_free),
+      .credits         (credits_reg),
+      .drop            (aw_drop),
+      .alloc           (aw_alloc),
       .out_buffer      (store_out_buffer),
       .out_op          (store_out_op),
-      .out_addr        (store_out_addr),
       .out_split       (store_out_split),
-      .out_first_beats (store_out_first_beats),
-      .out_drop        (store_out_drop),
+      .aw_valid        (aw_queue_valid),
+      .aw_ready        (aw_queue_pop),
+      .aw_entry        (aw_queue_head),
       .set_uncorr      (store_set_uncorr),
-      .set_residue     (store_set_residue),
-      .idle            (store_idle)
-  );
-
-  // A staged chunk that met poison, a residue mismatch or a stopped operation gives back its
-  // buffer without a burst. Otherwise it takes an ID ahead of the planner's loads.
-  assign aw_drop = store_out_valid && !aw_second_valid_reg
-      && (store_out_drop || op_stop[store_out_op]);
-  assign aw_alloc = store_out_valid && !aw_second_valid_reg && !store_out_drop
-      && !op_stop[store_out_op] && id_free_any && store_credit && (aw_queue_count <= 3'd2);
-  assign store_out_ready = aw_drop || aw_alloc;
-  assign store_split_addr = {store_out_addr[`LMF_ADDR_W-1:12] + PAGE_STEP, 12'd0};
-
-  assign aw_push = aw_alloc || aw_second_valid_reg;
-  assign aw_push_data = aw_second_valid_reg ? aw_second_reg : {
-    id_free,
-    store_out_addr,
-    3'b000,
-    store_out_first_beats - 5'd1,
-    store_out_buffer,
-    4'd0,
-    store_out_first_beats,
-    !store_out_split,
-    store_out_op
-  };
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_second_valid_reg <= 1'b0;
-    end else begin
-      aw_second_valid_reg <= aw_alloc && store_out_split;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_alloc) begin
-      aw_second_reg <= {
-        id_free,
-        store_split_addr,
-        3'b000,
-        FULL_BEATS - store_out_first_beats - 5'd1,
-        store_out_buffer,
-        store_out_first_beats[3:0],
-        FULL_BEATS - store_out_first_beats,
-        1'b1,
-        store_out_op
-      };
-    end
-  end
-
-  lmf_fifo #(
-      .WIDTH(AW_W),
-      .DEPTH(4)
-  ) u_aw_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(aw_push),
-      .s_ready(unused_aw_queue_ready),
-      .s_data (aw_push_data),
-      .m_valid(aw_queue_valid),
-      .m_ready(aw_queue_pop),
-      .m_data (aw_queue_head),
-      .count  (aw_queue_count)
+      .set_residue     (store_set_residue)
   );
 
   assign id_alloc = aw_alloc || load_fire;
@@ -823,16 +584,6 @@ module lmf_dma_top #(
   assign drain_push = r_data_pop && r_done && !r_failed && !r_discard;
   assign r_release = r_data_pop && r_done && (r_failed || r_discard);
 
-  genvar word;
-  generate
-    for (word = 0; word < BEAT_WORDS; word = word + 1) begin : g_encode
-      lmf_secded_enc u_enc (
-          .data(r_head_data[word*`LMF_WORD_W+:`LMF_WORD_W]),
-          .code(r_code[word*`LMF_CODE_W+:`LMF_CODE_W])
-      );
-    end
-  endgenerate
-
   // ---------------------------------------------------------------------------------------------
   // WRITE RESPONSES
   // ---------------------------------------------------------------------------------------------
@@ -862,39 +613,29 @@ module lmf_dma_top #(
   // ROW BUFFERS
   // ---------------------------------------------------------------------------------------------
 
-  lmf_fifo #(
-      .WIDTH(BUFFER_W),
-      .DEPTH(BUFFERS)
-  ) u_drain_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(drain_push),
-      .s_ready(unused_drain_queue_ready),
-      .s_data (r_target),
-      .m_valid(drain_queue_valid),
-      .m_ready(drain_take),
-      .m_data (drain_queue_head),
-      .count  (unused_drain_queue_count)
-  );
-
-  lmf_dma_drain #(
+  lmf_dma_rowbuf #(
       .LANES      (LANES),
+      .BUFFERS    (BUFFERS),
       .BUFFER_W   (BUFFER_W),
       .CHUNK_PAGES(CHUNK_PAGES)
-  ) u_drain (
+  ) u_rowbuf (
       .clk              (clk),
       .rst_n            (rst_n),
-      .in_valid         (drain_queue_valid),
-      .in_ready         (drain_take),
-      .in_buffer        (drain_queue_head),
-      .in_op            (meta_op_reg[drain_queue_head]),
-      .in_pages         (meta_pages_reg[drain_queue_head]),
-      .in_bank          (meta_bank_reg[drain_queue_head]),
+      .meta_valid       (load_fire),
+      .meta_buffer      (chunk_buffer),
+      .meta_op          (chunk_op),
+      .meta_pages       (chunk_pages),
+      .meta_bank        (chunk_bank),
       .op_stop          (op_stop),
-      .rd_valid         (drain_rd_valid),
-      .rd_grant         (drain_rd_grant),
-      .rd_addr          (drain_rd_addr),
-      .rd_data          (buffer_rdata),
+      .stage_valid      (stage_wr_valid),
+      .stage_addr       (stage_wr_addr),
+      .stage_data       (stage_wr_data),
+      .beat_write       (r_write),
+      .beat_drain       (drain_push),
+      .beat_release     (r_release),
+      .beat_buffer      (r_target),
+      .beat_index       (r_beat),
+      .beat_data        (r_head_data),
       .spm_wr_req_valid (spm_wr_req_valid),
       .spm_wr_req_ready (spm_wr_req_ready),
       .spm_wr_req_write (spm_wr_req_write),
@@ -903,19 +644,6 @@ module lmf_dma_top #(
       .spm_wr_req_wen   (spm_wr_req_wen),
       .spm_wr_req_wdata (spm_wr_req_wdata),
       .spm_wr_err       (spm_wr_err),
-      .buffer_free_valid(drain_free_valid),
-      .buffer_free_index(drain_free_index),
-      .done_valid       (drain_done_valid),
-      .done_op          (drain_done_op),
-      .set_residue      (drain_set_residue),
-      .idle             (drain_idle)
-  );
-
-  lmf_dma_wr #(
-      .BUFFER_W(BUFFER_W)
-  ) u_wr (
-      .clk              (clk),
-      .rst_n            (rst_n),
       .order_valid      (aw_skid_push),
       .order_ready      (w_order_ready),
       .order_record     (ring_aw_valid),
@@ -927,66 +655,29 @@ module lmf_dma_top #(
       .record_load      (record_load),
       .record_data      (record_data),
       .record_busy      (record_busy),
-      .rd_valid         (w_rd_valid),
-      .rd_grant         (w_rd_grant),
-      .rd_addr          (w_rd_addr),
-      .rd_data          (buffer_rdata),
       .m_axi_data_wvalid(m_axi_data_wvalid),
       .m_axi_data_wready(m_axi_data_wready),
       .m_axi_data_wdata (m_axi_data_wdata),
       .m_axi_data_wstrb (m_axi_data_wstrb),
       .m_axi_data_wlast (m_axi_data_wlast),
-      .buffer_free_valid(w_free_valid),
-      .buffer_free_index(w_free_index),
-      .set_residue      (w_set_residue),
-      .open             (w_open),
-      .idle             (w_idle)
-  );
-
-  assign w_rd_grant = w_rd_valid && (!drain_rd_valid || !read_turn_reg);
-  assign drain_rd_grant = drain_rd_valid && !w_rd_grant;
-
-  always @(posedge clk) begin
-    if (!rst_n) read_turn_reg <= 1'b0;
-    else if (w_rd_valid && drain_rd_valid) read_turn_reg <= !read_turn_reg;
-  end
-
-  lmf_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(CODE_BEAT_W)
-  ) u_buffers (
-      .clk  (clk),
-      .re   (drain_rd_grant || w_rd_grant),
-      .raddr(w_rd_grant ? w_rd_addr : drain_rd_addr),
-      .rdata(buffer_rdata),
-      .we   (stage_wr_valid || r_write),
-      .waddr(stage_wr_valid ? stage_wr_addr : {r_target, r_beat}),
-      .wdata(stage_wr_valid ? stage_wr_data : r_code)
+      .drop_valid       (aw_drop),
+      .drop_buffer      (store_out_buffer),
+      .buffer_free      (buffer_free),
+      .done_valid       (drain_done_valid),
+      .done_op          (drain_done_op),
+      .set_residue      (rowbuf_set_residue),
+      .write_idle       (w_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
   // RELEASES AND STATUS EVENTS
   // ---------------------------------------------------------------------------------------------
 
-  integer buffer;
-
-  always @* begin
-    free_vector = {BUFFERS{1'b0}};
-    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
-      if (r_release && r_target == buffer[BUFFER_W-1:0]) free_vector[buffer] = 1'b1;
-      if (drain_free_valid && drain_free_index == buffer[BUFFER_W-1:0]) free_vector[buffer] = 1'b1;
-      if (aw_drop && store_out_buffer == buffer[BUFFER_W-1:0]) free_vector[buffer] = 1'b1;
-      if (w_free_valid && w_free_index == buffer[BUFFER_W-1:0]) free_vector[buffer] = 1'b1;
-    end
-  end
-
-  assign buffer_free = free_vector;
   assign done_valid = {b_done, aw_drop, drain_done_valid, r_release};
   assign done_op = {b_op, store_out_op, drain_done_op, r_op};
   assign set_buserr = ((r_data_pop && r_head_resp[1]) ? (4'b0001 << r_op) : 4'b0000)
       | ((b_data && b_resp_reg[1]) ? (4'b0001 << b_op) : 4'b0000);
-  assign set_uncorr = plan_set_uncorr | store_set_uncorr;
-  assign set_residue = drain_set_residue | store_set_residue | w_set_residue;
+  assign set_residue = rowbuf_set_residue | store_set_residue;
 
   // ---------------------------------------------------------------------------------------------
   // IDLE
@@ -1004,10 +695,8 @@ module lmf_dma_top #(
   // queue levels are known from their own credits, and EXOKAY is taken as OKAY.
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_top = ^{iss_retry, r_kind, b_failed, plan_idle, store_idle, drain_idle, w_open,
-                      iss_uop, r_in_beat[4], r_head_resp[0], b_resp_reg[0], unused_killed,
-                      unused_store_queue_count, unused_aw_queue_ready, unused_r_queue_count,
-                      unused_drain_queue_ready, unused_drain_queue_count};
+  wire unused_top = ^{iss_retry, r_kind, b_failed, r_in_beat[4], r_head_resp[0], b_resp_reg[0],
+                      unused_r_queue_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
