@@ -93,10 +93,6 @@ module lmf_ntt_seq #(
   localparam TABLE_PAGES = 16384 / LANES;  // pages of the largest limb
   localparam TABLE_W = $clog2(TABLE_PAGES);
   localparam TABLE_ENTRIES = 4 * TABLE_PAGES;
-  localparam BLOCK_PAGES = `LMF_BLOCK_PAGES;
-  localparam XLT_SLOTS = 16;
-  localparam META_W = `LMF_BLOCK_IDX_W + 2;
-  localparam XLT_COUNT_W = 9;
   localparam GATHER_ROWS = `LMF_NTT_GATHER_ROWS;
   localparam RD_LAT = `LMF_SPM_RD_LATENCY;
   localparam EARLY_STAGES = `LMF_NTT_EARLY_LAT - 1;
@@ -152,27 +148,12 @@ module lmf_ntt_seq #(
   reg     [              PASS_W-1:0] dep_pass_reg          [0:(1<<CNT_W)-1];
   reg     [                 ROW_W:0] dep_rows_reg          [0:(1<<CNT_W)-1];
 
-  // PAGE TABLES (operand, buffer, page)
+  // PAGE TABLES
   wire    [TABLE_ENTRIES*PAGE_W-1:0] page_table;
-  reg     [                     1:0] table_ready_reg;
-  reg     [         XLT_COUNT_W-1:0] table_count_reg       [           0:1];
-
-  // TRANSLATION PREFETCH
-  reg     [              PASS_W-1:0] xpass_reg;
-  reg     [               CNT_W-1:0] xlimb_reg;
-  reg     [              STEP_W-1:0] xstep_reg;
-  reg                                xwrite_reg;
-  reg     [    `LMF_BLOCK_IDX_W-1:0] xblock_reg;
-  reg                                xsteps_done_reg;
-  reg                                xreq_valid_reg;
-  reg     [         `LMF_OPND_W-1:0] xreq_opnd_reg;
-  reg     [               CNT_W-1:0] xreq_limb_reg;
-  reg     [    `LMF_BLOCK_IDX_W-1:0] xreq_block_reg;
-  reg     [              META_W-1:0] xreq_meta_reg;
-  reg     [         XLT_COUNT_W-1:0] xlt_open_reg;
-  reg     [              META_W-1:0] xlt_meta_reg          [ 0:XLT_SLOTS-1];
-  reg     [                     3:0] xlt_head_reg;
-  reg     [                     3:0] xlt_tail_reg;
+  wire    [                     1:0] table_ready;
+  wire    [              STEP_W-1:0] xstep;
+  wire                               xsteps_done;
+  wire                               xlt_quiet;
 
   // READ REQUEST REGISTER
   reg                                req_valid_reg;
@@ -251,20 +232,11 @@ module lmf_ntt_seq #(
   wire    [                GD_W-1:0] delayed_gd;
   wire                               ec_last;
   wire    [         GATHER_ROWS-1:0] freed_rows;
-  wire                               xlt_fire;
-  wire                               xlt_can;
-  wire    [         `LMF_OPND_W-1:0] xread_opnd;
-  wire    [         `LMF_OPND_W-1:0] xwrite_opnd;
-  wire                               xwrite_odd;
-  wire    [    `LMF_BLOCK_IDX_W-1:0] block_last;
-  wire    [              META_W-1:0] rsp_meta;
-  wire    [         XLT_COUNT_W-1:0] table_full;
   wire                               ec_lbuf;
   wire    [               LANES-1:0] rsp_poison;
 
   integer                            index;
   genvar row;
-  genvar entry;
 
   assign running = (state_reg == S_RUN);
   assign stopping = rd_stop;
@@ -347,7 +319,7 @@ module lmf_ntt_seq #(
 
   // GROUP START CONDITIONS
   assign table_sel = step_reg[0];
-  assign step_ready = (xstep_reg > step_reg || xsteps_done_reg) && table_ready_reg[table_sel];
+  assign step_ready = (xstep > step_reg || xsteps_done) && table_ready[table_sel];
   assign lane_ready = lane_valid[pass_reg[0]]
       && (lane_pass[pass_reg[0]*PASS_W+:PASS_W] == pass_reg);
   // Gather rows are used in pairs; a radix-4 group starts on an even pair.
@@ -454,8 +426,8 @@ module lmf_ntt_seq #(
 
           // A stop ends the operation at a group boundary, once the request register and the
           // translation port are empty.
-          if ((steps_done_reg || (stopping && row_reg == 2'd0)) && !req_valid_reg
-              && xlt_open_reg == {XLT_COUNT_W{1'b0}} && !xreq_valid_reg) begin
+          if ((steps_done_reg || (stopping && row_reg == 2'd0)) && !req_valid_reg && xlt_quiet)
+          begin
             state_reg <= S_FINISH;
           end
         end
@@ -660,125 +632,35 @@ module lmf_ntt_seq #(
   end
 
   assign ec_valid = ec_valid_reg;
-  assign ec_data = {ec_last, ec_t_reg, ec_gd_reg};
+  assign ec_data  = {ec_last, ec_t_reg, ec_gd_reg};
 
   // TRANSLATION PREFETCH
-  // Step tables are double-buffered by step parity, and the prefetch runs one step ahead.
-  // Pass k writes the destination when P-1-k is even, so the last pass lands there.
-  assign xwrite_odd = last_pass[0] ^ xpass_reg[0];
-  assign xread_opnd = (xpass_reg == {PASS_W{1'b0}}) ?
-      `LMF_OPND_SRC0
-      : (xwrite_odd ? `LMF_OPND_DST : `LMF_OPND_SCRATCH);
-  assign xwrite_opnd = xwrite_odd ? `LMF_OPND_SCRATCH : `LMF_OPND_DST;
-  assign block_last = (rows_log_reg > 4'd5)
-      ? ((7'd1 << (rows_log_reg - 4'd5)) - 7'd1) : {`LMF_BLOCK_IDX_W{1'b0}};
-  assign xlt_can = running && !xsteps_done_reg && !stopping && (xstep_reg <= step_reg + 1'b1)
-      && (!xreq_valid_reg || xlt_req_ready) && (xlt_open_reg < XLT_SLOTS - 1);
-  assign xlt_fire = xreq_valid_reg && xlt_req_ready;
-  assign rsp_meta = xlt_meta_reg[xlt_head_reg];
-  assign table_full = {1'b0, block_last, 1'b0} + 9'd2;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      xpass_reg <= {PASS_W{1'b0}};
-      xlimb_reg <= {CNT_W{1'b0}};
-      xstep_reg <= {STEP_W{1'b0}};
-      xwrite_reg <= 1'b0;
-      xblock_reg <= {`LMF_BLOCK_IDX_W{1'b0}};
-      xsteps_done_reg <= 1'b0;
-      xreq_valid_reg <= 1'b0;
-      table_ready_reg <= 2'b00;
-      table_count_reg[0] <= {XLT_COUNT_W{1'b0}};
-      table_count_reg[1] <= {XLT_COUNT_W{1'b0}};
-    end else begin
-      if (rd_start) begin
-        xpass_reg <= {PASS_W{1'b0}};
-        xlimb_reg <= {CNT_W{1'b0}};
-        xstep_reg <= {STEP_W{1'b0}};
-        xwrite_reg <= 1'b0;
-        xblock_reg <= {`LMF_BLOCK_IDX_W{1'b0}};
-        xsteps_done_reg <= 1'b0;
-        table_ready_reg <= 2'b00;
-      end else begin
-        if (xlt_fire) xreq_valid_reg <= 1'b0;
-
-        if (xlt_can) begin
-          xreq_valid_reg <= 1'b1;
-          xreq_opnd_reg  <= xwrite_reg ? xwrite_opnd : xread_opnd;
-          xreq_limb_reg  <= xlimb_reg;
-          xreq_block_reg <= xblock_reg;
-          xreq_meta_reg  <= {xwrite_reg, xstep_reg[0], xblock_reg};
-          if (!xwrite_reg && xblock_reg == {`LMF_BLOCK_IDX_W{1'b0}}) begin
-            table_ready_reg[xstep_reg[0]] <= 1'b0;
-            table_count_reg[xstep_reg[0]] <= {XLT_COUNT_W{1'b0}};
-          end
-          if (xblock_reg != block_last) begin
-            xblock_reg <= xblock_reg + 1'b1;
-          end else begin
-            xblock_reg <= {`LMF_BLOCK_IDX_W{1'b0}};
-            xwrite_reg <= !xwrite_reg;
-            if (xwrite_reg) begin
-              xstep_reg <= xstep_reg + 1'b1;
-              if (xlimb_reg != cnt_reg) begin
-                xlimb_reg <= xlimb_reg + 1'b1;
-              end else begin
-                xlimb_reg <= {CNT_W{1'b0}};
-                if (xpass_reg == last_pass) xsteps_done_reg <= 1'b1;
-                else xpass_reg <= xpass_reg + 1'b1;
-              end
-            end
-          end
-        end
-
-        if (xlt_rsp_valid) begin
-          if (table_count_reg[rsp_meta[META_W-2]] + 1'b1 == table_full) begin
-            table_ready_reg[rsp_meta[META_W-2]] <= 1'b1;
-          end
-          table_count_reg[rsp_meta[META_W-2]] <= table_count_reg[rsp_meta[META_W-2]] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // open requests, oldest first
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      xlt_open_reg <= {XLT_COUNT_W{1'b0}};
-      xlt_head_reg <= 4'd0;
-      xlt_tail_reg <= 4'd0;
-    end else begin
-      if (xlt_fire) xlt_tail_reg <= xlt_tail_reg + 4'd1;
-      if (xlt_rsp_valid) xlt_head_reg <= xlt_head_reg + 4'd1;
-      xlt_open_reg <= xlt_open_reg + {{(XLT_COUNT_W - 1) {1'b0}}, xlt_fire}
-          - {{(XLT_COUNT_W - 1) {1'b0}}, xlt_rsp_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (xlt_fire) xlt_meta_reg[xlt_tail_reg] <= xreq_meta_reg;
-  end
-
-  // Blocks are separate registers so that synthesis never sees a memory with five read ports.
-  generate
-    for (entry = 0; entry < TABLE_ENTRIES / BLOCK_PAGES; entry = entry + 1) begin : g_table
-      localparam [TABLE_W-2:0] SLOT = entry;
-      reg [BLOCK_PAGES*PAGE_W-1:0] block_reg;
-
-      always @(posedge clk) begin
-        if (xlt_rsp_valid && rsp_meta[META_W-1:META_W-2] == SLOT[TABLE_W-2:TABLE_W-3]
-            && rsp_meta[TABLE_W-4:0] == SLOT[TABLE_W-4:0]) begin
-          block_reg <= xlt_rsp_pages;
-        end
-      end
-
-      assign page_table[entry*BLOCK_PAGES*PAGE_W+:BLOCK_PAGES*PAGE_W] = block_reg;
-    end
-  endgenerate
-
-  assign xlt_req_valid = xreq_valid_reg;
-  assign xlt_req_tag   = tag_reg;
-  assign xlt_req_opnd  = xreq_opnd_reg;
-  assign xlt_req_limb  = xreq_limb_reg;
-  assign xlt_req_block = xreq_block_reg;
+  lmf_ntt_pages #(
+      .LANES(LANES)
+  ) u_pages (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (rd_start),
+      .running         (running),
+      .stopping        (stopping),
+      .cnt             (cnt_reg),
+      .tag             (tag_reg),
+      .rows_log        (rows_log_reg),
+      .last_pass       (last_pass),
+      .step            (step_reg),
+      .xlt_req_valid   (xlt_req_valid),
+      .xlt_req_ready   (xlt_req_ready),
+      .xlt_req_tag     (xlt_req_tag),
+      .xlt_req_opnd    (xlt_req_opnd),
+      .xlt_req_limb    (xlt_req_limb),
+      .xlt_req_block   (xlt_req_block),
+      .xlt_rsp_valid   (xlt_rsp_valid),
+      .xlt_rsp_pages   (xlt_rsp_pages),
+      .page_table      (page_table),
+      .table_ready     (table_ready),
+      .table_step      (xstep),
+      .table_steps_done(xsteps_done),
+      .quiet           (xlt_quiet)
+  );
 
 endmodule

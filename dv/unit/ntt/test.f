@@ -8,6 +8,7 @@ rtl/common/lmf_bfly_r2.v
 rtl/ntt/lmf_ntt_plan.v
 rtl/ntt/lmf_ntt_delay.v
 rtl/ntt/lmf_ntt_ctrl.v
+rtl/ntt/lmf_ntt_pages.v
 rtl/ntt/lmf_ntt_seq.v
 rtl/ntt/lmf_ntt_twl.v
 rtl/ntt/lmf_ntt_gather.v
