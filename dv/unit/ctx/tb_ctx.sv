@@ -1162,14 +1162,29 @@ module tb_ctx;
     if (reg_rdata !== ring_base(0)) fail2("first write after reset", 0, reg_rdata, ring_base(0));
     bus_busy = 1'b0;
     for (c = 0; c < 2; c = c + 1) program_context(c, 100);
+
+    // Context 2 keeps the reset sizes of both rings, so its record index counts from the reset
+    // value of the consumed index with no ring size write to clear it.
+    ctx_write(2, R_RING_BASE_LO, ring_base(2));
+    ctx_write(2, R_CPL_BASE_LO, cpl_base(2));
+    ctx_write(2, R_QUOTA, 100);
+    ctx_write(2, R_RD_LIMIT_LO, 32'h0010_0000);
+    ctx_write(2, R_WR_LIMIT_LO, 32'h0010_0000);
+    ctx_read(2, R_RING_SIZE, value);
+    if (value !== 32'd4) fail2("ring size after reset", 2, value, 4);
+    ctx_read(2, R_CPL_SIZE, value);
+    if (value !== CPL_LOG) fail2("completion ring size after reset", 2, value, CPL_LOG);
+
     base_grants = grants;
     submit_job(0, 6, 12'd10, RUNS, 12, 1);
     submit_job(1, 6, 12'd10, RUNS, 13, 1);
+    submit_job(2, 6, 12'd10, RUNS, 12, 1);
     repeat (100) @(negedge clk);
     if (grants != base_grants) fail2("admitted before init done after reset", 0, grants, base_grants);
     spm_init_done = 1'b1;
     wait_records(0, 10000);
     wait_records(1, 10000);
+    wait_records(2, 10000);
     if (free_pages != POOL_PAGES) fail2("pages after reset", 0, free_pages, POOL_PAGES);
 
     if (errors == 0) $display("PASS ctx (%0d admissions, %0d kills, %0d fetch faults)", grants, kills, faults_seen);
