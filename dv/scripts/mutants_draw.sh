@@ -1,18 +1,34 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults and append them to the mutant table, from the repository root.
-# usage: mutants_draw.sh [COUNT]
+# usage: mutants_draw.sh [COUNT [control|datapath]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
+only=${2:-}
 seed=${MUTANT_SEED:-lomami-fhe}
 table=${MUTANT_TABLE:-dv/mutants.tsv}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
-if [ $((count % 2)) -ne 0 ]; then
-  echo "mutants_draw: COUNT must be even, half control and half datapath" >&2
-  exit 2
-fi
+# A draw of one class replaces removed rows of that class and keeps the halves even.
+case $only in
+  "")
+    kinds="control datapath"
+    if [ $((count % 2)) -ne 0 ]; then
+      echo "mutants_draw: COUNT must be even, half control and half datapath" >&2
+      exit 2
+    fi
+    per=$((count / 2))
+    ;;
+  control | datapath)
+    kinds=$only
+    per=$count
+    ;;
+  *)
+    echo "mutants_draw: the class is control or datapath" >&2
+    exit 2
+    ;;
+esac
 [ -f "$table" ] || { echo "mutants_draw: $table not found" >&2; exit 2; }
 next=$(awk -F '\t' '!/^#/ && $1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 
@@ -141,6 +157,7 @@ for row in open(table):
         continue
     fields = row.rstrip("\n").split("\t")
     taken.add((fields[1], fields[2]))
+    taken.add((fields[1], fields[5]))
 
 for name in files:
     in_block_comment = False
@@ -163,7 +180,9 @@ for name in files:
             conditional -= 1
             continue
         code = code_part(text)
-        if conditional or not code or "\t" in text or (name, str(number)) in taken:
+        # A row is known by its old text as well as its line, because lines move.
+        if conditional or not code or "\t" in text or (name, str(number)) in taken \
+                or (name, code.strip()) in taken:
             continue
         if DECLARATION.match(code) or SCAFFOLD.match(code) or "rst_n" in code:
             continue
@@ -178,13 +197,12 @@ for name in files:
 EOF
 
 # DRAW
-half=$((count / 2))
-for kind in control datapath; do
+for kind in $kinds; do
   awk -F '\t' -v kind=$kind '$1 == kind' "$work/candidates" \
-    | shuf --random-source=<(stream "$seed:$kind:$next") -n $half >> "$work/drawn"
+    | shuf --random-source=<(stream "$seed:$kind:$next") -n $per >> "$work/drawn"
 done
 if [ "$(wc -l < "$work/drawn")" -ne "$count" ]; then
-  echo "mutants_draw: fewer than $half candidate lines of one kind" >&2
+  echo "mutants_draw: fewer than $per candidate lines of one kind" >&2
   exit 1
 fi
 
@@ -196,4 +214,5 @@ awk -F '\t' -v OFS='\t' -v id=$next '{
   printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n", id, $2, $3, $1, part[1], $4, part[2], $5
   id++
 }' "$work/drawn" >> "$table"
-echo "appended m$(printf %02d $next) to m$(printf %02d $((next + count - 1))) to $table"
+last=$((next + count - 1))
+echo "appended m$(printf %02d $next)$([ $last -gt $next ] && printf " to m%02d" $last) to $table"

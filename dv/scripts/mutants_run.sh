@@ -1,18 +1,22 @@
 #!/usr/bin/env bash
-# Apply every mutant in the table to its own copy of rtl/ and dv/ and run its test in Verilator.
 # usage: mutants_run.sh [ID ...]
 set -u
 cd "$(dirname "$0")/../.."
 table=${MUTANT_TABLE:-dv/mutants.tsv}
-buildroot=build/mutants
-jobs=${JOBS:-$(nproc)}
-export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-600}
-mkdir -p "$buildroot"
-results=$buildroot/results.txt
+root=build/mutants
+jobs=${JOBS:-2}
+export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
+export BUILD_JOBS=${BUILD_JOBS:-1}
+export failure='^FAIL|^ERROR|^FATAL|%Error|%Fatal|Assertion failed'
+mkdir -p "$root/base"
+results=$root/results.txt
 : > "$results"
+: > "$root/base.txt"
+export root table results
+start=$SECONDS
 
 # SELECTION
-rows=$buildroot/rows.tsv
+rows=$root/rows.tsv
 if [ $# -gt 0 ]; then
   awk -F '\t' 'NR == FNR { want[$1] = 1; next } !/^#/ && ($1 in want)' <(printf '%s\n' "$@") "$table" > "$rows"
 else
@@ -23,111 +27,225 @@ if [ ! -s "$rows" ]; then
   exit 1
 fi
 
-# UNMUTATED RUNS
-# Every named test first runs on an unmutated copy. A mutant is only judged against a test that
-# passes without it, otherwise a failure would count as a kill.
-baseline() {
-  test=$1
+# LINE LOOKUP
+# Lines move while the RTL is edited, so a row is found by its old text. Of several matches the one
+# nearest the recorded line is taken, and a row whose text is gone is reported as such.
+locate() {
+  OLD=$3 awk -v recorded="$2" '
+    {
+      code = $0
+      sub(/\/\/.*/, "", code)
+    }
+    index(code, ENVIRON["OLD"]) {
+      distance = NR > recorded ? NR - recorded : recorded - NR
+      if (found == "" || distance < nearest) {
+        found = NR
+        nearest = distance
+      }
+    }
+    END { print found }' "$1"
+}
+
+# ICARUS RUN
+# usage: icarus COPY TEST CASES [LIMIT]. The run stops at the first failure message, and the
+# mutant_watchdog module ends it at LIMIT time units.
+icarus() {
+  local copy=$1 test=$2 cases=$3 limit=${4:-}
+  local name args pid
   name=$(basename "$test")
-  copy=$buildroot/base/$name
+  log=$copy/icarus.log
+  : > "$log"
+  if ! (cd "$copy" && iverilog -g2012 -o sim.vvp -s "tb_$name" -s mutant_watchdog -f "$test/test.f" \
+      dv/bfm/mutant_watchdog.sv) >> "$log" 2>&1; then
+    return 3
+  fi
+
+  args=(+casedir="$cases")
+  [ -n "$limit" ] && args+=(+time_limit="$limit")
+  [ -f "$copy/$test/args" ] && args+=($(cat "$copy/$test/args"))
+  (cd "$copy" && exec timeout "$MUTANT_TIMEOUT" stdbuf -oL vvp -n sim.vvp "${args[@]}") >> "$log" 2>&1 &
+  pid=$!
+  while kill -0 $pid 2> /dev/null; do
+    if grep -qE "$failure" "$log"; then
+      kill $pid 2> /dev/null
+      break
+    fi
+    sleep 1
+  done
+  wait $pid
+  status=$?
+
+  if grep -qE "$failure" "$log"; then
+    return 1
+  elif [ $status -eq 124 ]; then
+    return 4
+  elif [ $status -ne 0 ]; then
+    return 5
+  elif grep -q '^PASS' "$log"; then
+    return 0
+  fi
+  return 1
+}
+
+# UNMUTATED RUNS
+# A mutant is judged only against a test that passes on an unmutated copy, otherwise a failure would
+# count as a kill.
+baseline() {
+  local test=$1 name copy seconds
+  name=$(basename "$test")
+  copy=$root/base/$name
   rm -rf "$copy"
-  mkdir -p "$copy"
+  mkdir -p "$copy/cases"
   cp -r rtl dv "$copy"
-  if (cd "$copy" && TEST_TIMEOUT=$MUTANT_TIMEOUT dv/scripts/run_test.sh "$test" verilator build); then
-    echo "$name pass" >> "$buildroot/base.txt"
+  seconds=$SECONDS
+  if [ -f "$test/prep.py" ] && ! (cd "$copy" && python3 "$test/prep.py" cases) > "$copy/prep.log" 2>&1; then
+    echo "$name fail 0 0" >> "$root/base.txt"
+    return
+  fi
+  if icarus "$copy" "$test" "$PWD/$copy/cases"; then
+    end=$(sed -n 's/^end time //p' "$copy/icarus.log" | tail -n 1)
+    echo "$name pass $((SECONDS - seconds)) $((2 * ${end:-0} + 10000))" >> "$root/base.txt"
   else
-    echo "$name fail" >> "$buildroot/base.txt"
+    echo "$name fail 0 0" >> "$root/base.txt"
   fi
 }
-export -f baseline
-export buildroot results
-: > "$buildroot/base.txt"
+
+# A survivor is run again in Verilator with the bound checkers, which Icarus does not run.
+verilator_base() {
+  local test=$1 name copy
+  name=$(basename "$test")
+  copy=$root/base/$name
+  (
+    flock 9
+    [ -f "$copy/verilator.txt" ] && exit 0
+    if (cd "$copy" && TEST_TIMEOUT=$MUTANT_TIMEOUT dv/scripts/run_test.sh "$test" verilator build) > /dev/null 2>&1; then
+      echo pass > "$copy/verilator.txt"
+    else
+      echo fail > "$copy/verilator.txt"
+    fi
+  ) 9> "$copy/verilator.lock"
+  grep -qx pass "$copy/verilator.txt"
+}
+
+export -f locate icarus baseline verilator_base
 cut -f 8 "$rows" | sort -u | xargs -r -P "$jobs" -n 1 bash -c 'baseline "$0"'
 
 # MUTANTS
 mutate() {
-  IFS=$'\t' read -r id file line _ _ old new test _ <<< "$1"
+  local id file recorded kind operator old new test note
+  IFS=$'\t' read -r id file recorded kind operator old new test note <<< "$1"
+  local name copy line limit seconds evidence
   name=$(basename "$test")
-  copy=$buildroot/$id
+  copy=$root/$id
   report() {
-    printf '%-8s %s %s:%s %s  %s\n' "$1" "$id" "$file" "$line" "$name" "$2" >> "$results"
+    printf '%-5s %-4s %-11s %-7s %s  %s\n' "$1" "$id" "$2" "$name" "$file:${line:-$recorded}" "$3" >> "$results"
   }
+
+  line=$(locate "$file" "$recorded" "$old")
+  if [ -z "$line" ]; then
+    report FAIL gone "old text not found, the row leaves the table"
+    return
+  fi
+  read -r _ base _ limit <<< "$(awk -v name="$name" '$1 == name' "$root/base.txt")"
+  if [ "$base" != pass ]; then
+    report FAIL not-judged "test fails unmutated, $root/base/$name/icarus.log"
+    return
+  fi
+
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv "$copy"
-
-  export OLD=$old NEW=$new
-  if ! awk -v n="$line" 'NR == n { found = index($0, ENVIRON["OLD"]) > 0 } END { exit !found }' "$copy/$file"; then
-    report "not-run" "line gone"
-    return
-  fi
-  awk -v n="$line" '
+  OLD=$old NEW=$new awk -v n="$line" '
     NR == n {
       at = index($0, ENVIRON["OLD"])
       $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
     }
-    { print }' "$copy/$file" > "$copy/$file.mutant"
-  mv "$copy/$file.mutant" "$copy/$file"
-  if cmp -s "$file" "$copy/$file"; then
-    report "not-run" "mutant equals the original"
-    return
-  fi
-  if ! grep -qx "$name pass" "$buildroot/base.txt"; then
-    report "not-run" "test fails unmutated, $buildroot/base/$name/build/verilator/$name/run.log"
-    return
-  fi
+    { print }' "$file" > "$copy/$file"
 
-  start=$SECONDS
-  (cd "$copy" && TEST_TIMEOUT=$MUTANT_TIMEOUT dv/scripts/run_test.sh "$test" verilator build) > /dev/null 2>&1
+  seconds=$SECONDS
+  icarus "$copy" "$test" "$PWD/$root/base/$name/cases" "$limit"
   status=$?
-  seconds=$((SECONDS - start))
-  log=$copy/build/verilator/$name/run.log
+  seconds=$((SECONDS - seconds))
+  evidence=$(grep -m 1 -E "$failure" "$log" | cut -c 1-90)
+  case $status in
+    1)
+      report pass killed "$seconds s, ${evidence:-no PASS line}"
+      return
+      ;;
+    3)
+      report FAIL no-build "the row leaves the table, $log"
+      return
+      ;;
+    4)
+      report FAIL not-judged "wall-clock limit of $MUTANT_TIMEOUT s, $log"
+      return
+      ;;
+    5)
+      report FAIL not-judged "simulator crash, $log"
+      return
+      ;;
+  esac
 
-  # A build error or a wall-clock time-out tells nothing about the test, so neither is a kill.
-  # The testbench's own cycle watchdog prints FAIL and counts as one.
-  if [ $status -eq 0 ]; then
-    report "survived" "${seconds} s"
-  elif grep -q "^FAIL: $name build" "$log"; then
-    report "not-run" "build error, $log"
-  elif grep -q "^FAIL: $name prep" "$log"; then
-    report "not-run" "prep error, $log"
-  elif grep -q "^FAIL: $name exit=124" "$log"; then
-    report "not-run" "time-out after $MUTANT_TIMEOUT s, $log"
-  else
-    evidence=$(grep -m 1 -E '^FAIL|%Error|Assertion failed|%Fatal' "$log" | cut -c 1-100)
-    report "killed" "${seconds} s, $evidence"
+  case $note in
+    waived:*)
+      report pass waived "${note#waived: }"
+      return
+      ;;
+    equivalent:*)
+      if dv/formal/mutants/prove.sh "$id" > "$copy/prove.log" 2>&1; then
+        report pass equivalent "proved by dv/formal/mutants/prove.sh $id"
+      else
+        report FAIL survived "the equivalence proof fails, $copy/prove.log"
+      fi
+      return
+      ;;
+  esac
+
+  if [ -f "$test/sva.f" ]; then
+    if ! verilator_base "$test"; then
+      report FAIL not-judged "test fails unmutated in Verilator, $root/base/$name/build/verilator/$name/run.log"
+      return
+    fi
+    log=$copy/build/verilator/$name/run.log
+    if ! (cd "$copy" && TEST_TIMEOUT=$MUTANT_TIMEOUT dv/scripts/run_test.sh "$test" verilator build) > /dev/null 2>&1; then
+      if grep -q "^FAIL: $name build" "$log"; then
+        report FAIL no-build "Verilator, the row leaves the table, $log"
+      elif grep -q "^FAIL: $name exit=124" "$log"; then
+        report FAIL not-judged "wall-clock limit of $MUTANT_TIMEOUT s in Verilator, $log"
+      else
+        evidence=$(grep -m 1 -E "$failure" "$log" | cut -c 1-90)
+        report pass killed "Verilator, ${evidence:-no PASS line}"
+      fi
+      return
+    fi
   fi
+  report FAIL survived "the test passes with the mutant"
 }
 export -f mutate
-tr '\n' '\0' < "$rows" | xargs -0 -r -P "$jobs" -n 1 bash -c 'mutate "$0"'
+
+# Rows of the slowest tests start first.
+awk -F '\t' -v OFS='\t' 'NR == FNR { time[$1] = $3; next } { n = split($8, part, "/"); print time[part[n]] + 0, $0 }' \
+  "$root/base.txt" "$rows" | sort -s -t $'\t' -k 1,1nr | cut -f 2- | tr '\n' '\0' \
+  | xargs -0 -r -P "$jobs" -n 1 bash -c 'mutate "$0"'
 
 # TALLY
-killed=0
-survived=0
-waived=0
-missing=0
-while IFS= read -r result; do
-  echo "$result"
-  read -r status id _ <<< "$result"
-  case $status in
-    killed) killed=$((killed + 1)) ;;
-    survived)
-      survived=$((survived + 1))
-      if awk -F '\t' -v id="$id" '$1 == id && $9 ~ /^waived:/ { found = 1 } END { exit !found }' "$table"; then
-        waived=$((waived + 1))
-      fi
-      ;;
-    *) missing=$((missing + 1)) ;;
-  esac
-done < <(sort -k 2 "$results")
+sort -k 2,2 "$results"
 selected=$(wc -l < "$rows")
-if [ $((killed + survived + missing)) -ne "$selected" ]; then
-  echo "FAIL  mutants: $selected selected, $((killed + survived + missing)) reported"
-  missing=$((missing + selected - killed - survived - missing))
+reported=$(wc -l < "$results")
+waivers=$(awk -F '\t' '!/^#/ && $9 ~ /^waived:/' "$table" | wc -l)
+failed=$(grep -c '^FAIL' "$results")
+if [ "$reported" -ne "$selected" ]; then
+  echo "FAIL  mutants: $selected rows selected, $reported reported"
+  failed=$((failed + 1))
 fi
-echo "$killed killed, $survived survived, $missing not run"
-if [ $waived -gt 2 ]; then
-  echo "FAIL  mutants: $waived survivors waived, at most two may be"
-  exit 1
+if [ "$waivers" -gt 2 ]; then
+  echo "FAIL  mutants: $waivers rows waived, at most two may be"
+  failed=$((failed + 1))
 fi
-[ $((survived - waived)) -eq 0 ] && [ $missing -eq 0 ]
+awk '{ count[$3]++ } END {
+  n = split("killed equivalent waived survived not-judged no-build gone", verdict, " ")
+  for (i = 1; i <= n; i++) line = line (i > 1 ? ", " : "") (count[verdict[i]] + 0) " " verdict[i]
+  print line
+}' "$results"
+echo "$selected rows in $((SECONDS - start)) s, $failed failed"
+[ "$failed" -eq 0 ]
