@@ -1,3 +1,5 @@
+`include "lmf_defs.vh"
+
 module lmf_top_harness #(
     parameter int LANES      = 16,
     parameter int PAGES      = 256,
@@ -373,6 +375,269 @@ module lmf_top_harness #(
     end
   end
 
+  // OPEN BURSTS BY ID
+  // A faulted context's bursts are told apart by address, so a survivor's traffic never counts.
+  localparam int IDS = 64;
+  localparam int DRAIN_RANGES = 4;
+  bit          open_rd              [         IDS];
+  bit          open_wr              [         IDS];
+  bit          open_key             [         IDS];
+  logic [47:0] open_rd_addr         [         IDS];
+  logic [47:0] open_wr_addr         [         IDS];
+  logic [47:0] open_key_addr        [         IDS];
+
+  logic [63:0] drain_lo             [DRAIN_RANGES];
+  logic [63:0] drain_hi             [DRAIN_RANGES];
+  int          drain_ranges = 0;
+  logic [63:0] drain_record_lo = '0;
+  logic [63:0] drain_record_hi = '0;
+  bit          drain_after = 0;
+  int          drain_issued = 0;
+  int          drain_late = 0;
+  int          drain_peak = 0;
+
+  function automatic bit drained_range(input logic [47:0] addr);
+    for (int r = 0; r < drain_ranges; r++) begin
+      if (64'(addr) >= drain_lo[r] && 64'(addr) < drain_hi[r]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int drain_open();
+    int count;
+    count = 0;
+    for (int id = 0; id < IDS; id++) begin
+      if (open_rd[id] && drained_range(open_rd_addr[id])) count++;
+      if (open_wr[id] && drained_range(open_wr_addr[id])) count++;
+      if (open_key[id] && drained_range(open_key_addr[id])) count++;
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    int open_now;
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        open_rd[id]  = 0;
+        open_wr[id]  = 0;
+        open_key[id] = 0;
+      end
+    end else begin
+      // record of the faulted context
+      if (m_axi_data_awvalid && m_axi_data_awready && drain_ranges > 0 &&
+          64'(m_axi_data_awaddr) >= drain_record_lo && 64'(m_axi_data_awaddr) < drain_record_hi &&
+          !drain_after) begin
+        open_now = drain_open();
+        $display(
+            "drain: %0d bursts of the faulted context issued, %0d open at its record (cycle %0d)",
+            drain_issued, open_now, cycle);
+        if (open_now != 0)
+          report($sformatf("fault record written with %0d bursts of the context open", open_now));
+        drain_after = 1;
+      end
+
+      // issue
+      if (m_axi_data_arvalid && m_axi_data_arready) begin
+        open_rd[m_axi_data_arid]      = 1;
+        open_rd_addr[m_axi_data_arid] = m_axi_data_araddr;
+        if (drained_range(m_axi_data_araddr)) begin
+          if (drain_after) drain_late++;
+          else drain_issued++;
+        end
+      end
+      if (m_axi_data_awvalid && m_axi_data_awready) begin
+        open_wr[m_axi_data_awid]      = 1;
+        open_wr_addr[m_axi_data_awid] = m_axi_data_awaddr;
+        if (drained_range(m_axi_data_awaddr)) begin
+          if (drain_after) drain_late++;
+          else drain_issued++;
+        end
+      end
+      if (m_axi_key_arvalid && m_axi_key_arready) begin
+        open_key[m_axi_key_arid]      = 1;
+        open_key_addr[m_axi_key_arid] = m_axi_key_araddr;
+        if (drained_range(m_axi_key_araddr)) begin
+          if (drain_after) drain_late++;
+          else drain_issued++;
+        end
+      end
+
+      // completion
+      if (m_axi_data_rvalid && m_axi_data_rready && m_axi_data_rlast) open_rd[m_axi_data_rid] = 0;
+      if (m_axi_data_bvalid && m_axi_data_bready) open_wr[m_axi_data_bid] = 0;
+      if (m_axi_key_rvalid && m_axi_key_rready && m_axi_key_rlast) open_key[m_axi_key_rid] = 0;
+      if (drain_ranges > 0 && !drain_after) begin
+        open_now = drain_open();
+        if (open_now > drain_peak) drain_peak = open_now;
+      end
+    end
+  end
+
+  // FAULT INJECTION
+  // The status of a chosen micro-operation's completion is forced to ST_RESIDUE for the one cycle
+  // of its pulse, a data bit is flipped on its first scratchpad write, or a poison bit is forced
+  // onto one lane of a read response. The operation is found by context, opcode and destination at
+  // issue, and then followed by its window tag.
+  localparam int UNIT_MAU = 0;
+  localparam int UNIT_NTT = 1;
+  localparam int POISON_LANE = 3;
+  localparam int ROW_W = LANES * `LMF_LANE_W;
+  localparam int POISON_BIT = `LMF_SPM_P_MAU_RD0 * ROW_W + POISON_LANE * `LMF_LANE_W + 39;
+  localparam int FLIP_LANE = 2;
+  localparam int FLIP_DATA_BIT = 5;
+  localparam int MAU_FLIP_BIT = `LMF_SPM_P_MAU_WR * ROW_W + FLIP_LANE * `LMF_LANE_W + FLIP_DATA_BIT;
+  localparam int NTT_FLIP_BIT = `LMF_SPM_P_NTT_WR * ROW_W + FLIP_LANE * `LMF_LANE_W + FLIP_DATA_BIT;
+
+  int inject_unit = -1;
+  int inject_ctx;
+  int inject_op;
+  int inject_dst;
+  int inject_left = 0;
+  int inject_failed = 0;
+  int inject_retries = 0;
+  bit inject_bound = 0;
+  logic [`LMF_TAG_W-1:0] inject_tag;
+  bit inject_held = 0;
+  bit flip_armed = 0;
+  bit flip_bound = 0;
+  bit flip_held = 0;
+  int flip_unit;
+  int flip_port;
+  bit poison_armed = 0;
+  bit poison_bound = 0;
+  bit poison_held = 0;
+  int poison_ctx;
+  int poison_op;
+  int poison_dst;
+
+  function automatic bit uop_matches(input logic [`LMF_UOP_W-1:0] uop, input int ctx, input int op,
+                                     input int dst);
+    return `LMF_UOP_CTX(uop) == ctx && `LMF_UOP_OP(uop) == op && `LMF_UOP_DST(uop) == dst;
+  endfunction
+
+  task automatic force_residue(input int unit);
+    if (unit == UNIT_MAU) force dut.mau_cpl_status = `LMF_ST_RESIDUE;
+    else force dut.ntt_cpl_status = `LMF_ST_RESIDUE;
+  endtask
+
+  task automatic release_residue();
+    release dut.mau_cpl_status;
+    release dut.ntt_cpl_status;
+  endtask
+
+  always @(negedge clk) begin
+    logic                     iss;
+    logic                     retry;
+    logic [   `LMF_UOP_W-1:0] uop;
+    logic [   `LMF_TAG_W-1:0] tag;
+    logic                     cpl;
+    logic [   `LMF_TAG_W-1:0] cpl_tag;
+    logic [`LMF_STATUS_W-1:0] status;
+    if (inject_held) begin
+      release_residue();
+      inject_held = 0;
+    end
+    if (poison_held) begin
+      release dut.spm_rsp_rdata[POISON_BIT];
+      poison_held = 0;
+    end
+    if (flip_held) begin
+      release dut.spm_req_wdata[MAU_FLIP_BIT];
+      release dut.spm_req_wdata[NTT_FLIP_BIT];
+      flip_held = 0;
+    end
+    if (rst_n && inject_unit >= 0) begin
+      if (inject_unit == UNIT_MAU) begin
+        iss     = dut.mau_iss_valid && dut.mau_iss_ready;
+        uop     = dut.mau_iss_uop;
+        tag     = dut.mau_iss_tag;
+        retry   = dut.mau_iss_retry;
+        cpl     = dut.mau_cpl_valid;
+        cpl_tag = dut.mau_cpl_tag;
+      end else begin
+        iss     = dut.ntt_iss_valid && dut.ntt_iss_ready;
+        uop     = dut.ntt_iss_uop;
+        tag     = dut.ntt_iss_tag;
+        retry   = dut.ntt_iss_retry;
+        cpl     = dut.ntt_cpl_valid;
+        cpl_tag = dut.ntt_cpl_tag;
+      end
+      if (iss && uop_matches(uop, inject_ctx, inject_op, inject_dst)) begin
+        if (retry) begin
+          inject_retries++;
+          $display("inject: reissue of tag %0d at cycle %0d", tag, cycle);
+        end else if (!inject_bound) begin
+          inject_bound = 1;
+          inject_tag   = tag;
+          $display("inject: operation 0x%02h of context %0d issued with tag %0d at cycle %0d",
+                   inject_op, inject_ctx, tag, cycle);
+        end
+      end
+      if (cpl && inject_bound && cpl_tag == inject_tag) begin
+        if (inject_left > 0) begin
+          force_residue(inject_unit);
+          inject_held = 1;
+          inject_left--;
+          inject_failed++;
+          $display("inject: completion of tag %0d forced to ST_RESIDUE at cycle %0d", cpl_tag,
+                   cycle);
+        end else begin
+          status = inject_unit == UNIT_MAU ? dut.mau_cpl_status : dut.ntt_cpl_status;
+          $display("inject: completion of tag %0d with status %0d at cycle %0d", cpl_tag, status,
+                   cycle);
+          if (status == `LMF_ST_RESIDUE) inject_failed++;
+          else inject_unit = -1;
+        end
+
+        // A second failure ends the operation, so nothing more of it is watched.
+        if (inject_failed == 2) inject_unit = -1;
+      end
+    end
+    if (rst_n && flip_armed) begin
+      if (inject_unit == flip_unit && inject_bound && !flip_bound) flip_bound = 1;
+      if (flip_bound && dut.spm_req_valid[flip_port] && dut.spm_req_ready[flip_port]) begin
+        if (flip_unit == UNIT_MAU) begin
+          if (dut.spm_req_wdata[MAU_FLIP_BIT]) force dut.spm_req_wdata[MAU_FLIP_BIT] = 1'b0;
+          else force dut.spm_req_wdata[MAU_FLIP_BIT] = 1'b1;
+        end else begin
+          if (dut.spm_req_wdata[NTT_FLIP_BIT]) force dut.spm_req_wdata[NTT_FLIP_BIT] = 1'b0;
+          else force dut.spm_req_wdata[NTT_FLIP_BIT] = 1'b1;
+        end
+        flip_held  = 1;
+        flip_armed = 0;
+        $display("inject: data bit %0d of lane %0d flipped on a write of page %0d at cycle %0d",
+                 FLIP_DATA_BIT, FLIP_LANE, dut.spm_req_page[flip_port*`LMF_PAGE_W+:`LMF_PAGE_W],
+                 cycle);
+      end
+    end
+    if (rst_n && poison_armed) begin
+      if (!poison_bound && dut.mau_iss_valid && dut.mau_iss_ready && uop_matches(
+              dut.mau_iss_uop, poison_ctx, poison_op, poison_dst
+          )) begin
+        poison_bound = 1;
+        $display("inject: poison armed for tag %0d at cycle %0d", dut.mau_iss_tag, cycle);
+      end else if (poison_bound && dut.spm_rsp_valid[`LMF_SPM_P_MAU_RD0]) begin
+        force dut.spm_rsp_rdata[POISON_BIT] = 1'b1;
+        poison_held  = 1;
+        poison_armed = 0;
+        $display("inject: poison forced on lane %0d of a source row at cycle %0d", POISON_LANE,
+                 cycle);
+      end
+    end
+  end
+
+  task automatic expect_injected(input int failed, input int retries);
+    if (inject_failed != failed || inject_retries != retries)
+      report($sformatf(
+             "%0d failed completions and %0d reissues seen, expected %0d and %0d",
+             inject_failed,
+             inject_retries,
+             failed,
+             retries
+             ));
+    else $display("inject: %0d failed completions, %0d reissues", inject_failed, inject_retries);
+  endtask
+
   always @(posedge clk) begin
     if (cycle >= longint'(watchdog)) begin
       $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
@@ -660,6 +925,21 @@ module lmf_top_harness #(
           ));
   endtask
 
+  task automatic wait_key_reads(input int bursts, input int timeout);
+    longint start;
+    int waited;
+    start  = key_ar_count;
+    waited = 0;
+    while (key_ar_count - start < bursts && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (key_ar_count - start < bursts)
+      report($sformatf(
+             "only %0d of %0d key bursts within %0d cycles", key_ar_count - start, bursts, timeout
+             ));
+  endtask
+
   // SCRIPT
   // One command per line, written by the test's prep.py. Addresses, data and masks are hexadecimal,
   // counts and cycles decimal.
@@ -772,6 +1052,73 @@ module lmf_top_harness #(
         void'($sscanf(text, "%s %d", command, a));
         @(posedge clk);
         if (irq !== a[0]) report($sformatf("irq is %b, expected %0d", irq, a));
+      end else if (command == "wait_keys") begin
+        void'($sscanf(text, "%s %d %d", command, a, b));
+        wait_key_reads(int'(a), int'(b));
+      end else if (command == "error") begin
+        void'($sscanf(text, "%s %s %d %h %h %d %d", command, word, a, b, c, d, e));
+        if (word == "key") key_mem.inject_range_error(int'(a), 64'(b), 64'(c), 2'(d));
+        else data_mem.inject_range_error(int'(a), 64'(b), 64'(c), 2'(d), e[1], e[0]);
+      end else if (command == "noerror") begin
+        void'($sscanf(text, "%s %s", command, word));
+        if (word == "key") key_mem.clear_errors();
+        else data_mem.clear_errors();
+      end else if (command == "residue") begin
+        void'($sscanf(text, "%s %s %d %h %h %d", command, word, a, b, c, d));
+        inject_unit    = word == "mau" ? UNIT_MAU : UNIT_NTT;
+        inject_ctx     = int'(a);
+        inject_op      = int'(b);
+        inject_dst     = int'(c);
+        inject_left    = int'(d);
+        inject_failed  = 0;
+        inject_retries = 0;
+        inject_bound   = 0;
+      end else if (command == "flip") begin
+        void'($sscanf(text, "%s %s", command, word));
+        flip_unit  = word == "mau" ? UNIT_MAU : UNIT_NTT;
+        flip_port  = word == "mau" ? `LMF_SPM_P_MAU_WR : `LMF_SPM_P_NTT_WR;
+        flip_bound = 0;
+        flip_armed = 1;
+      end else if (command == "flip_check") begin
+        if (flip_armed) report("the flipped write never happened");
+      end else if (command == "residue_check") begin
+        void'($sscanf(text, "%s %d %d", command, a, b));
+        expect_injected(int'(a), int'(b));
+      end else if (command == "poison") begin
+        void'($sscanf(text, "%s %d %h %h", command, a, b, c));
+        poison_ctx   = int'(a);
+        poison_op    = int'(b);
+        poison_dst   = int'(c);
+        poison_bound = 0;
+        poison_armed = 1;
+      end else if (command == "poison_check") begin
+        if (poison_armed) report("the poisoned read never happened");
+      end else if (command == "drain") begin
+        void'($sscanf(text, "%s %h %h", command, a, b));
+        drain_record_lo = 64'(a);
+        drain_record_hi = 64'(b);
+        drain_ranges    = 0;
+        drain_after     = 0;
+        drain_issued    = 0;
+        drain_late      = 0;
+        drain_peak      = 0;
+      end else if (command == "drain_range") begin
+        void'($sscanf(text, "%s %h %h", command, a, b));
+        drain_lo[drain_ranges] = 64'(a);
+        drain_hi[drain_ranges] = 64'(b);
+        drain_ranges++;
+      end else if (command == "drain_open") begin
+        void'($sscanf(text, "%s %d", command, a));
+        $display("drain: %0d bursts of the context open at cycle %0d", drain_open(), cycle);
+        if (drain_open() < a)
+          report($sformatf("only %0d bursts of the context open, expected %0d", drain_open(), a));
+      end else if (command == "drain_check") begin
+        $display("drain: at most %0d bursts open at once, %0d issued, %0d after the record",
+                 drain_peak, drain_issued, drain_late);
+        if (!drain_after) report("no record of the faulted context was seen");
+        if (drain_late != 0)
+          report($sformatf("%0d bursts of the faulted context after its record", drain_late));
+        drain_ranges = 0;
       end else if (command == "note") $write("note %s", text.substr(5, text.len() - 1));
       else if (command == "end") break;
       else report($sformatf("unknown script command '%s'", command));
@@ -793,6 +1140,7 @@ module lmf_top_harness #(
   initial begin
     void'($value$plusargs("casedir=%s", casedir));
     void'($value$plusargs("max_cycles=%d", watchdog));
+    void'($value$plusargs("test=%s", test_name));
     for (int k = 0; k < FIGURES; k++) figure[k] = 0;
     for (int k = 0; k < AW_LOG; k++) begin
       aw_log_addr[k]  = '0;
@@ -801,7 +1149,7 @@ module lmf_top_harness #(
   end
 
   task automatic run(input string name);
-    test_name = name;
+    if (!$test$plusargs("test=")) test_name = name;
     reset_block(16, 0, '0, '0, '0);
     run_script({casedir, "/script"});
     finish();
