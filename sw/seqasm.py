@@ -28,6 +28,7 @@ OPCODES = {
     "COPY": 0x17, "SADD": 0x18,
     "NTT_FWD": 0x20, "NTT_INV": 0x21,
     "AUTO_EVAL": 0x30, "AUTO_COEF": 0x31, "MONO": 0x32, "MONO_SUB": 0x33, "EXTRACT": 0x34,
+    "MONO_INDIRECT": 0x35, "MONO_SUB_INDIRECT": 0x36,
     "DECOMP": 0x40, "RDIV": 0x41, "QREM": 0x42,
     "LOAD": 0x50, "STORE": 0x51, "KEY_LOAD": 0x60,
 }

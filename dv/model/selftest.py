@@ -329,6 +329,65 @@ def test_external_product():
     check("table length used", beats == 13)
 
 
+def test_tfhe_commands():
+    expander = m.Expander(m.shipped_microcode(), 16)
+    window = m.Window(0, 1 << 47)
+    q = m.ntt_primes(31, 1024)[0]
+    for levels in (1, 2, 3, 4):
+        params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 6, levels)
+        ops = expander.expand(m.cmux(0, 2, 4, 16, 0x10000, 4096, 0), params, window, window)
+        expected = ["SUB", "DECOMP", "DECOMP", "FREE", "NTT_FWD", "KEY_LOAD", "MUL", "MUL"]
+        expected += ["KEY_LOAD", "MAC", "MAC"] * (2 * levels - 1)
+        expected += ["NTT_INV", "ADD", "FREE", "FREE"]
+        check(f"CMUX l={levels} sequence", [op.name for op in ops] == expected)
+        check(f"CMUX l={levels} difference",
+              (ops[0].dst, ops[0].src0, ops[0].src1, ops[0].cnt) == (18, 2, 0, 1))
+        check(f"CMUX l={levels} result",
+              (ops[-3].dst, ops[-3].src0, ops[-3].src1, ops[-3].cnt) == (4, 0, 16, 1))
+
+    params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 0, 0)
+    ops = expander.expand(m.sample_extract(0, 8, 1021, 3, 0x20000, 4096, 0x30000, 0), params,
+                          window, window)
+    check("sample extraction sequence", [op.name for op in ops] ==
+          ["EXTRACT", "STORE"] * 3 + ["EXTRACT", "EXTRACT", "STORE", "FREE"])
+    check("sample extraction indices", [op.imm for op in ops if op.name == "EXTRACT"] ==
+          [1021, 1022, 1023, 1021, 0])
+    check("sample extraction addresses", [op.addr for op in ops if op.name == "STORE"] ==
+          [0x20000, 0x21000, 0x22000, 0x30000])
+
+    for levels, seq in ((2, 8), (3, 12)):
+        params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 7, levels)
+        ops = expander.expand(m.blind_rotate(0, 2, 16, 1000, 4, 0x40000, 4096, 0, levels), params,
+                              window, window)
+        step = ["MONO_SUB_INDIRECT", "DECOMP", "DECOMP", "FREE", "NTT_FWD", "KEY_LOAD", "MUL", "MUL"]
+        step += ["KEY_LOAD", "MAC", "MAC"] * (2 * levels - 1) + ["NTT_INV", "ADD", "FREE"]
+        step += ["FREE"] if levels == 3 else []
+        check(f"blind rotation l={levels} sequence", [op.name for op in ops] == step * 4)
+        monos = [op for op in ops if op.name == "MONO_SUB_INDIRECT"]
+        check(f"blind rotation l={levels} indices",
+              [op.imm & 0xFFFF for op in monos] == [1000, 1001, 1002, 1003] and
+              all((op.dst, op.src0, op.src1, op.cnt) == (18, 0, 2, 1) for op in monos))
+        keys = [op.addr for op in ops if op.name == "KEY_LOAD"]
+        check(f"blind rotation l={levels} key rows",
+              keys == [0x40000 + 4096 * (4 * levels * i + 2 * r) for i in range(4)
+                       for r in range(2 * levels)])
+
+    # exponent read from a word of SRC1, taken modulo 2N
+    n = 1024
+    executor = m.Executor(16, None, None)
+    a = random_poly(n, q)
+    exponents = rng.integers(0, 2 * n + 1, size=n, dtype=np.uint64)
+    executor.handles[0] = m.command.Limb(a, 10, 0)
+    executor.handles[1] = m.command.Limb(exponents, 10, 0)
+    for index in (0, 7, n - 1):
+        micro = m.MicroOp(op=m.OP["MONO_SUB_INDIRECT"], logn=10, dst=2, src0=0, src1=1, imm=index)
+        micro.q = q
+        executor.run(micro)
+        power = int(exponents[index]) % (2 * n)
+        check(f"indirect monomial word {index}",
+              same(executor.handles[2].values, m.monomial_mul(a, power, q, subtract_source=True)))
+
+
 # MEMORY IMAGES
 
 def test_image():
@@ -352,7 +411,8 @@ def main():
     start = time.time()
     tests = [test_primes, test_arith, test_round_trip, test_direct, test_products,
              test_schoolbook_by_definition, test_automorphisms, test_monomial, test_extraction,
-             test_twiddle_tables, test_decompose, test_expansion, test_external_product, test_image]
+             test_twiddle_tables, test_decompose, test_expansion, test_external_product, test_tfhe_commands,
+             test_image]
     for test in tests:
         begin = time.time()
         try:

@@ -18,7 +18,10 @@ DESC_FREE = 0x04
 DESC_LOAD = 0x05
 DESC_STORE = 0x06
 DESC_UOP = 0x07
+DESC_CMUX = 0x16
 DESC_EXT_PRODUCT = 0x17
+DESC_BLIND_ROTATE = 0x18
+DESC_SAMPLE_EXTRACT = 0x1A
 PROCEDURES = range(0x10, 0x1C)
 
 # MICRO-OPERATION OPCODES
@@ -26,6 +29,7 @@ OP = dict(NOP=0x00, FENCE=0x01, FREE=0x02, JOB_END=0x03,
           ADD=0x10, SUB=0x11, NEG=0x12, MUL=0x13, SMUL=0x14, MAC=0x15, BCONV=0x16, COPY=0x17,
           SADD=0x18, NTT_FWD=0x20, NTT_INV=0x21,
           AUTO_EVAL=0x30, AUTO_COEF=0x31, MONO=0x32, MONO_SUB=0x33, EXTRACT=0x34,
+          MONO_INDIRECT=0x35, MONO_SUB_INDIRECT=0x36,
           DECOMP=0x40, RDIV=0x41, QREM=0x42, LOAD=0x50, STORE=0x51, KEY_LOAD=0x60)
 OP_NAME = {value: name for name, value in OP.items()}
 CONTROL_OPS = {OP["NOP"], OP["FENCE"], OP["FREE"], OP["JOB_END"]}
@@ -72,6 +76,8 @@ USAGE = {
     "NTT_INV": Usage(("src0",), writes=True, scratch=True),
     "AUTO_EVAL": Usage(("src0",), writes=True), "AUTO_COEF": Usage(("src0",), writes=True),
     "MONO": Usage(("src0",), writes=True), "MONO_SUB": Usage(("src0",), writes=True),
+    "MONO_INDIRECT": Usage(("src0",), ("src1",), writes=True),
+    "MONO_SUB_INDIRECT": Usage(("src0",), ("src1",), writes=True),
     "EXTRACT": Usage(single_sources=("src0",), writes=True, single_dst=True),
     "DECOMP": Usage(single_sources=("src0",), writes=True),
     "RDIV": Usage(("src0",), writes=True),
@@ -79,7 +85,8 @@ USAGE = {
     "LOAD": Usage(writes=True), "KEY_LOAD": Usage(writes=True), "STORE": Usage(("src0",)),
     "FREE": Usage(writes=True), "FENCE": Usage(), "JOB_END": Usage(), "NOP": Usage(),
 }
-USES_IMM = {"BCONV", "AUTO_EVAL", "AUTO_COEF", "MONO", "MONO_SUB", "EXTRACT", "DECOMP", "RDIV", "QREM"}
+USES_IMM = {"BCONV", "AUTO_EVAL", "AUTO_COEF", "MONO", "MONO_SUB", "MONO_INDIRECT",
+            "MONO_SUB_INDIRECT", "EXTRACT", "DECOMP", "RDIV", "QREM"}
 USES_CNST = {"SMUL", "SADD", "BCONV", "NTT_INV"}
 USES_ADDR = {"LOAD", "STORE", "KEY_LOAD", "NTT_FWD", "NTT_INV"}
 USES_STRIDE = {"LOAD", "STORE", "KEY_LOAD"}
@@ -181,6 +188,24 @@ def procedure(opcode, seq, handles=(), addr0=0, stride0=0, addr1=0, stride1=0, i
 def ext_product(h_in, h_out, h_scratch, key_addr, key_stride, pidx, seq=7):
     return procedure(DESC_EXT_PRODUCT, seq, (h_in, h_out, h_scratch), addr0=key_addr,
                      stride0=key_stride, imm0=pidx)
+
+
+def cmux(h_d0, h_d1, h_out, h_scratch, key_addr, key_stride, pidx, seq=6):
+    return procedure(DESC_CMUX, seq, (h_d0, h_d1, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, imm0=pidx)
+
+
+def sample_extract(h_in, h_scratch, first, count, mask_addr, mask_stride, body_addr, pidx, seq=10):
+    return procedure(DESC_SAMPLE_EXTRACT, seq, (h_in, h_scratch), addr0=mask_addr,
+                     stride0=mask_stride, addr1=body_addr, imm0=first, imm1=count << 16 | pidx)
+
+
+BLIND_ROTATE_SEQ = {2: 8, 3: 12}
+
+
+def blind_rotate(h_acc, h_mask, h_scratch, first, count, key_addr, key_stride, pidx, levels):
+    return procedure(DESC_BLIND_ROTATE, BLIND_ROTATE_SEQ[levels], (h_acc, h_mask, h_scratch),
+                     addr0=key_addr, stride0=key_stride, imm0=pidx, imm1=count << 16 | first)
 
 
 # SEQUENCE STORE
@@ -564,6 +589,10 @@ class Executor:
                 results.append(automorph_coef(a, micro.imm, q))
             elif name in ("MONO", "MONO_SUB"):
                 results.append(monomial_mul(a, micro.imm, q, subtract_source=name == "MONO_SUB"))
+            elif name in ("MONO_INDIRECT", "MONO_SUB_INDIRECT"):
+                power = int(self.source(micro.src1, micro)[micro.imm % degree]) % (2 * degree)
+                results.append(monomial_mul(a, power, q,
+                                            subtract_source=name == "MONO_SUB_INDIRECT"))
             elif name == "RDIV":
                 results.append(rounded_div(a, micro.imm, q))
             else:
