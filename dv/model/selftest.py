@@ -359,8 +359,8 @@ def test_tfhe_commands():
         params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 7, levels)
         ops = expander.expand(m.blind_rotate(0, 2, 16, 1000, 4, 0x40000, 4096, 0, levels), params,
                               window, window)
-        step = ["MONO_SUB_INDIRECT", "DECOMP", "DECOMP", "FREE", "NTT_FWD", "KEY_LOAD", "MUL", "MUL"]
-        step += ["KEY_LOAD", "MAC", "MAC"] * (2 * levels - 1) + ["NTT_INV", "ADD", "FREE"]
+        step = ["MONO_SUB_INDIRECT", "DECOMP", "DECOMP", "FREE", "NTT_FWD", "KEY_LOAD", "MUL"]
+        step += ["MUL"] + ["KEY_LOAD", "MAC", "MAC"] * (2 * levels - 1) + ["NTT_INV", "ADD", "FREE"]
         step += ["FREE"] if levels == 3 else []
         check(f"blind rotation l={levels} sequence", [op.name for op in ops] == step * 4)
         monos = [op for op in ops if op.name == "MONO_SUB_INDIRECT"]
@@ -371,6 +371,20 @@ def test_tfhe_commands():
         check(f"blind rotation l={levels} key rows",
               keys == [0x40000 + 4096 * (4 * levels * i + 2 * r) for i in range(4)
                        for r in range(2 * levels)])
+
+    for levels, seq in ((2, 13), (3, 9)):
+        params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 7, levels)
+        ops = expander.expand(m.lwe_keyswitch(0, 1, 16, 1020, 4, 0x40000, 4096, 0, levels), params,
+                              window, window)
+        expected = ["DECOMP"] + (["KEY_LOAD"] + ["MAC_BROADCAST"] * levels) * 4 + ["FREE"]
+        check(f"key switching l={levels} sequence", [op.name for op in ops] == expected)
+        macs = [op for op in ops if op.name == "MAC_BROADCAST"]
+        check(f"key switching l={levels} operands",
+              [(op.src0, op.src1, op.imm & 0xFFFF) for op in macs] ==
+              [(16 + j, 16 + levels + j, 1020 + i) for i in range(4) for j in range(levels)] and
+              all(op.dst == op.src2 == 1 and op.cnt == 0 for op in macs))
+        check(f"key switching l={levels} key rows", [op.addr for op in ops if op.name == "KEY_LOAD"]
+              == [0x40000 + 4096 * levels * i for i in range(4)])
 
     # exponent read from a word of SRC1, taken modulo 2N
     n = 1024
@@ -386,6 +400,15 @@ def test_tfhe_commands():
         power = int(exponents[index]) % (2 * n)
         check(f"indirect monomial word {index}",
               same(executor.handles[2].values, m.monomial_mul(a, power, q, subtract_source=True)))
+
+    # scalar read from a word of SRC0 and broadcast over the row
+    executor.handles[3] = m.command.Limb(random_poly(n, q), 10, 0)
+    micro = m.MicroOp(op=m.OP["MAC_BROADCAST"], logn=10, dst=4, src0=1, src1=0, src2=3, imm=n + 9)
+    micro.q = q
+    executor.run(micro)
+    check("broadcast multiply-accumulate",
+          same(executor.handles[4].values, m.mul_acc(executor.handles[3].values, a,
+                                                     np.uint64(exponents[9]), q)))
 
 
 # MEMORY IMAGES
@@ -411,8 +434,8 @@ def main():
     start = time.time()
     tests = [test_primes, test_arith, test_round_trip, test_direct, test_products,
              test_schoolbook_by_definition, test_automorphisms, test_monomial, test_extraction,
-             test_twiddle_tables, test_decompose, test_expansion, test_external_product, test_tfhe_commands,
-             test_image]
+             test_twiddle_tables, test_decompose, test_expansion, test_external_product,
+             test_tfhe_commands, test_image]
     for test in tests:
         begin = time.time()
         try:

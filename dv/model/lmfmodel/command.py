@@ -21,13 +21,14 @@ DESC_UOP = 0x07
 DESC_CMUX = 0x16
 DESC_EXT_PRODUCT = 0x17
 DESC_BLIND_ROTATE = 0x18
+DESC_LWE_KEYSWITCH = 0x19
 DESC_SAMPLE_EXTRACT = 0x1A
 PROCEDURES = range(0x10, 0x1C)
 
 # MICRO-OPERATION OPCODES
 OP = dict(NOP=0x00, FENCE=0x01, FREE=0x02, JOB_END=0x03,
           ADD=0x10, SUB=0x11, NEG=0x12, MUL=0x13, SMUL=0x14, MAC=0x15, BCONV=0x16, COPY=0x17,
-          SADD=0x18, NTT_FWD=0x20, NTT_INV=0x21,
+          SADD=0x18, MAC_BROADCAST=0x19, NTT_FWD=0x20, NTT_INV=0x21,
           AUTO_EVAL=0x30, AUTO_COEF=0x31, MONO=0x32, MONO_SUB=0x33, EXTRACT=0x34,
           MONO_INDIRECT=0x35, MONO_SUB_INDIRECT=0x36,
           DECOMP=0x40, RDIV=0x41, QREM=0x42, LOAD=0x50, STORE=0x51, KEY_LOAD=0x60)
@@ -71,6 +72,7 @@ USAGE = {
     "MUL": Usage(("src0", "src1"), writes=True), "NEG": Usage(("src0",), writes=True),
     "SMUL": Usage(("src0",), writes=True), "COPY": Usage(("src0",), writes=True),
     "SADD": Usage(("src0",), writes=True), "MAC": Usage(("src0", "src1", "src2"), writes=True),
+    "MAC_BROADCAST": Usage(("src1", "src2"), ("src0",), writes=True),
     "BCONV": Usage(single_sources=("src0", "src2"), writes=True, single_dst=True),
     "NTT_FWD": Usage(("src0",), writes=True, scratch=True),
     "NTT_INV": Usage(("src0",), writes=True, scratch=True),
@@ -85,7 +87,7 @@ USAGE = {
     "LOAD": Usage(writes=True), "KEY_LOAD": Usage(writes=True), "STORE": Usage(("src0",)),
     "FREE": Usage(writes=True), "FENCE": Usage(), "JOB_END": Usage(), "NOP": Usage(),
 }
-USES_IMM = {"BCONV", "AUTO_EVAL", "AUTO_COEF", "MONO", "MONO_SUB", "MONO_INDIRECT",
+USES_IMM = {"BCONV", "MAC_BROADCAST", "AUTO_EVAL", "AUTO_COEF", "MONO", "MONO_SUB", "MONO_INDIRECT",
             "MONO_SUB_INDIRECT", "EXTRACT", "DECOMP", "RDIV", "QREM"}
 USES_CNST = {"SMUL", "SADD", "BCONV", "NTT_INV"}
 USES_ADDR = {"LOAD", "STORE", "KEY_LOAD", "NTT_FWD", "NTT_INV"}
@@ -205,6 +207,14 @@ BLIND_ROTATE_SEQ = {2: 8, 3: 12}
 
 def blind_rotate(h_acc, h_mask, h_scratch, first, count, key_addr, key_stride, pidx, levels):
     return procedure(DESC_BLIND_ROTATE, BLIND_ROTATE_SEQ[levels], (h_acc, h_mask, h_scratch),
+                     addr0=key_addr, stride0=key_stride, imm0=pidx, imm1=count << 16 | first)
+
+
+LWE_KEYSWITCH_SEQ = {2: 13, 3: 9}
+
+
+def lwe_keyswitch(h_mask, h_acc, h_scratch, first, count, key_addr, key_stride, pidx, levels):
+    return procedure(DESC_LWE_KEYSWITCH, LWE_KEYSWITCH_SEQ[levels], (h_mask, h_acc, h_scratch),
                      addr0=key_addr, stride0=key_stride, imm0=pidx, imm1=count << 16 | first)
 
 
@@ -537,6 +547,14 @@ class Executor:
             other = self.source(micro.src0, micro, pidx=micro.imm & 0xF)
             acc = self.source(micro.src2, micro)
             self.write(micro.dst, mod_add(acc, mont_mul(other % np.uint64(q), micro.cnst, q), q), micro)
+            return
+        if name == "MAC_BROADCAST":
+            scalar = self.source(micro.src0, micro)[micro.imm % degree]
+            results = [mod_add(self.source(micro.src2 + i, micro),
+                               mont_mul(self.source(micro.src1 + i, micro), scalar, q), q)
+                       for i in range(count)]
+            for i, values in enumerate(results):
+                self.write(micro.dst + i, values, micro)
             return
         if name == "EXTRACT":
             body = np.zeros(degree, dtype=np.uint64)
