@@ -119,14 +119,16 @@ def sample_extract_case(outdir, lanes, pages, degree, job_number):
     worst = 0
     for first, count, masks, bodies in outputs:
         body_limb = bench.data.read_words(bodies, degree)
-        if not np.array_equal(body_limb, m.monomial_mul(b_poly, (2 * degree - first) % (2 * degree), q)):
+        shifted = m.monomial_mul(b_poly, (2 * degree - first) % (2 * degree), q)
+        if not np.array_equal(body_limb, shifted):
             raise ValueError(f"model body limb of first index {first} is not X^-first b")
         for i in range(count):
             mask = bench.data.read_words(masks + i * limb_bytes, degree)
             inner = int(sum(int(x) * int(y) for x, y in zip(mask, secret)) % q)
             phase = (int(body_limb[i]) - inner) % q
-            worst = max(worst, _check_phase(f"sample {first + i}", np.array([phase], dtype=np.uint64),
-                                            message[first + i:first + i + 1], q))
+            error = _check_phase(f"sample {first + i}", np.array([phase], dtype=np.uint64),
+                                 message[first + i:first + i + 1], q)
+            worst = max(worst, error)
     print(f"peak {job.peak} pages, decryption error {worst} of {q // 16}")
     _finish(bench, ctx, job_number)
 
@@ -175,4 +177,60 @@ def blind_rotate_case(outdir, lanes, pages, degree, base_log, levels, first, cou
     error = _check_phase("blind rotation", tfhe.rlwe_phase(result[0], result[1], secret, q),
                          m.monomial_mul(test_poly, rotation, q), q)
     print(f"peak {job.peak} pages, rotation {rotation}, decryption error {error} of {q // 16}")
+    _finish(bench, ctx, job_number)
+
+
+def lwe_keyswitch_case(outdir, lanes, pages, degree, small_dim, base_log, levels, runs, job_number):
+    """Key switching of an LWE sample of dimension N to dimension n, over the index runs given."""
+    bench, q, psi, params = _setup(outdir, lanes, pages, degree, base_log, levels, degree + 4)
+    rng = bench.rng
+    logn = params.logn
+    limb_bytes = 4 * degree
+
+    # INPUT SAMPLE, ACCUMULATOR AND KEY ROWS
+    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
+    small_secret = rng.integers(0, 2, size=small_dim, dtype=np.uint64)
+    mask = rng.integers(0, q, size=degree, dtype=np.uint64)
+    body = (int(sum(int(x) * int(y) for x, y in zip(mask, secret))) + q // 8 + 5) % q
+    start = np.zeros(degree, dtype=np.uint64)
+    start[small_dim] = body
+    weights = m.gadget_weights(q, base_log, levels)
+    rows = {}
+    for first, count in runs:
+        for i in range(first, first + count):
+            for j in range(levels):
+                row = np.zeros(degree, dtype=np.uint64)
+                row[:small_dim] = rng.integers(0, q, size=small_dim, dtype=np.uint64)
+                noise = int(rng.integers(-4, 5))
+                inner = int(sum(int(x) * int(y) for x, y in zip(row[:small_dim], small_secret)))
+                row[small_dim] = (inner + int(secret[i]) * weights[j] + noise) % q
+                rows[i, j] = m.to_mont(m.mod_neg(row, q), q)
+    key_addr = {first: bench.put_limbs([rows[i, j] for i in range(first, first + count)
+                                        for j in range(levels)], key=True)
+                for first, count in runs}
+    input_addr = bench.put_limbs([mask, start])
+    output_addr = bench.buffer(limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, params)
+    ctx.add(cmd.load(4, input_addr, logn, cnt=1, stride=limb_bytes))
+    for first, count in runs:
+        ctx.add(cmd.lwe_keyswitch(4, 5, 32, first, count, key_addr[first], limb_bytes, 0, levels))
+    ctx.add(cmd.store(5, output_addr, logn))
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=200000)
+    bench.compare([(output_addr, limb_bytes)])
+
+    # The new sample's phase under the small key must be b minus the switched part of <a, s>.
+    result = bench.data.read_words(output_addr, degree)
+    if result[small_dim + 1:].any():
+        raise ValueError("model key switching wrote above word n")
+    indices = [i for first, count in runs for i in range(first, first + count)]
+    inner = int(sum(int(result[k]) * int(small_secret[k]) for k in range(small_dim)))
+    phase = (int(result[small_dim]) - inner) % q
+    expected = (body - sum(int(mask[i]) * int(secret[i]) for i in indices)) % q
+    error = _check_phase("key switching", np.array([phase], dtype=np.uint64),
+                         np.array([expected], dtype=np.uint64), q)
+    print(f"peak {job.peak} pages, decryption error {error} of {q // 16}")
     _finish(bench, ctx, job_number)
