@@ -1563,9 +1563,21 @@ address and value, every directory word included, for software to write through 
 
    * - ``SEQ``
      - command
+   * - 6
+     - ``CMUX``, TFHE CMUX for k = 1
    * - 7
      - ``EXT_PRODUCT``, TFHE external product for k = 1
-   * - 0 to 6, 8 to 11
+   * - 8
+     - ``BLIND_ROTATE`` with l = 2 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
+   * - 9
+     - ``LWE_KEYSWITCH`` with l = 3 (needs ``MAC_BROADCAST``, not yet implemented)
+   * - 10
+     - ``SAMPLE_EXTRACT``
+   * - 12
+     - ``BLIND_ROTATE`` with l = 3 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
+   * - 13
+     - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
+   * - 0 to 5, 11
      - the other procedure commands in opcode order (``CMULT`` at 0 to ``PACK`` at 11), not yet
        written: their entries are empty and a descriptor naming them faults with
        ``LMF_FAULT_OPCODE``
@@ -1630,3 +1642,297 @@ The sequence emits these micro-operations, 9 + 3 (2l - 1) in all (18 for l = 2, 
      - h2 + 4 to h2 + 3 + 2l
 
 Every limb operation has ``PIDX`` from immediate 0 and the job's degree.
+
+CMUX
+~~~~
+
+``CMUX`` returns d0 + ExtProd(C, d1 - d0) for two RLWE ciphertexts d0 and d1 and an RGSW key C. When C
+encrypts 1 the result decrypts to the message of d1, and when C encrypts 0 to that of d0. The external
+product part is exactly the one of ``EXT_PRODUCT``, with the same key layout, gadget and limit of l = 1
+to 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - d0, a in h0 and b in h0 + 1, coefficient form
+   * - handle base 1 (h1)
+     - d1, a in h1 and b in h1 + 1, coefficient form
+   * - handle base 2 (h2)
+     - output pair, coefficient form. It may equal h0 or h1.
+   * - handle base 3 (h3)
+     - scratch run of 2l + 4 handles as for the external product: accumulators h3 and h3 + 1, key
+       limbs h3 + 2 and h3 + 3, digits from h3 + 4. The difference d1 - d0 is held in h3 + 2 and
+       h3 + 3 until it is decomposed. The run is unmapped at the end.
+   * - host address 0, stride 0
+     - key limb c of row r at ``address + (2r + c) * stride``
+   * - immediate 0
+     - prime index
+   * - handle bases 4 to 7, host address 1, stride 1, immediate 1
+     - not used
+
+The sequence emits 12 + 3 (2l - 1) micro-operations (21 for l = 2, 27 for l = 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``SUB``
+     - ``DST`` h3 + 2, ``SRC0`` h1, ``SRC1`` h0, ``CNT`` 1
+   * - ``DECOMP``, twice
+     - ``DST`` h3 + 4 and h3 + 4 + l (``CNT`` l - 1), ``SRC0`` h3 + 2 and h3 + 3
+   * - ``FREE``
+     - h3 + 2 and h3 + 3
+   * - ``NTT_FWD`` to ``NTT_INV``
+     - as for the external product, with h3 in place of h2 and ``NTT_INV`` writing h3 and h3 + 1 in
+       place
+   * - ``ADD``
+     - ``DST`` h2, ``SRC0`` h0, ``SRC1`` h3, ``CNT`` 1
+   * - ``FREE``, twice
+     - h3 to h3 + 3, then h3 + 4 to h3 + 3 + 2l
+
+With l = 5 or more the ``NTT_FWD`` faults with ``LMF_FAULT_PARAM``, after the ``SUB``, both
+``DECOMP`` and the ``FREE`` have been dispatched.
+
+Sample extraction
+~~~~~~~~~~~~~~~~~
+
+``SAMPLE_EXTRACT`` writes V consecutive LWE samples of an RLWE ciphertext (a, b), whose phase is
+b - a s, to host memory. Sample j is the mask a_j with ``a_j[k] = a[j - k]`` for k <= j and
+``a_j[k] = -a[N + j - k]`` for k > j, and the body b[j], so that b[j] - <a_j, s> is coefficient j of
+the phase. The samples are those of indices first to first + V - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input, a in h0 and b in h0 + 1, coefficient form
+   * - handle base 1 (h1)
+     - scratch run of 2 handles, unmapped at the end
+   * - host address 0, stride 0
+     - mask of sample first + t, for t = 0 to V - 1, as one limb of N words at
+       ``address + t * stride``
+   * - host address 1
+     - body limb of N words, the polynomial X^-first b. Word t is b[first + t] for t < N - first
+       and -b[first + t - N] above, so words 0 to V - 1 are the bodies.
+   * - immediate 0
+     - first, 0 to N - 1
+   * - immediate 1
+     - bits [4:0] prime index, bits [12:8] zero, bits [23:16] V, 1 to 255
+   * - handle bases 2 to 7, stride 1
+     - not used
+
+first + V must not exceed N. Software extracts more than 255 samples with several commands. The
+prime index is read through the gadget word (gadget source immediate 1), because immediate 0 holds
+the first index and immediate 1 also holds V, so bits [12:8] must be zero.
+
+The sequence emits 2V + 4 micro-operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - for t = 0 to V - 1: ``EXTRACT``
+     - ``DST`` h1, ``SRC0`` h0, ``IMM`` first + t
+   * - and ``STORE``
+     - ``SRC0`` h1, mask address of sample first + t
+   * - ``EXTRACT``
+     - ``DST`` h1, ``SRC0`` h0 + 1, ``IMM`` first
+   * - ``EXTRACT``
+     - ``DST`` h1 + 1, ``SRC0`` h1, ``IMM`` 0
+   * - ``STORE``
+     - ``SRC0`` h1 + 1, host address 1
+   * - ``FREE``
+     - h1 and h1 + 1
+
+The two extractions of b give the body limb because ``EXTRACT`` at index j computes X^j b(X^-1),
+and applying it twice with j = first and then 0 leaves X^-first b.
+
+Blind-rotation step
+~~~~~~~~~~~~~~~~~~~
+
+``BLIND_ROTATE`` runs steps first to first + V - 1 of a TFHE blind rotation on an accumulator ACC:
+
+    ACC = ACC + ExtProd(BSK_i, X^(a_i) ACC - ACC)
+
+a_i is word i of an LWE mask held in the scratchpad after it was switched to modulus 2N, for example
+by ``RDIV`` with ``IMM`` = 2N. Only the low log2 N + 1 bits of the word are used, so the value 2N
+that rounding can give acts as 0. With BSK_i an RGSW encryption of s_i, each step multiplies the
+phase of ACC by X^(a_i s_i). The rotation by the body before the first step (a ``MONO``) and the
+sample extraction after the last step are not part of the command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - ACC, a in h0 and b in h0 + 1, coefficient form, updated in place
+   * - handle base 1 (h1)
+     - the switched LWE mask, one limb, a_i in word i
+   * - handle base 2 (h2)
+     - scratch run of 2l + 4 handles, laid out as for the external product, unmapped at the end of
+       every step
+   * - host address 0, stride 0
+     - key of index first. Limb c of row r of BSK_(first + t) is at
+       ``address + (4l t + 2r + c) * stride``, in the row order and form of the external product key
+   * - immediate 0
+     - prime index
+   * - immediate 1
+     - bits [15:0] first, bits [23:16] V, 1 to 255
+   * - handle bases 3 to 7, host address 1, stride 1
+     - not used
+
+V is the loop count, so the digit count is fixed in each sequence: ``SEQ`` 8 is for l = 2 and
+``SEQ`` 12 for l = 3. The gadget comes from the parameter block, and its levels must equal the
+sequence's l.
+
+Each step emits 11 + 3 (2l - 1) micro-operations for l = 2 (20 in all) and 27 for l = 3, whose
+scratch run is freed by two ``FREE`` operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``MONO_SUB_INDIRECT``
+     - ``DST`` h2 + 2, ``SRC0`` h0, ``CNT`` 1, ``SRC1`` h1, ``IMM`` immediate 1 + t
+   * - ``DECOMP``, twice, and ``FREE``
+     - as for ``CMUX``, with h2 in place of h3
+   * - ``NTT_FWD`` to ``NTT_INV``
+     - as for the external product, key rows from ``address + 4l t * stride``, ``NTT_INV`` in place
+   * - ``ADD``
+     - ``DST`` h0, ``SRC0`` h0, ``SRC1`` h2, ``CNT`` 1
+   * - ``FREE``
+     - h2 to h2 + 3 + 2l (two operations for l = 3)
+
+The block does not implement ``MONO_SUB_INDIRECT`` yet, so a ``BLIND_ROTATE`` descriptor faults with
+``LMF_FAULT_OPCODE`` at its first micro-operation.
+
+Indirect monomial multiplication (proposed, not yet implemented)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blind rotation needs a monomial exponent that is read from the scratchpad, because a_i is data.
+We propose two permutation-unit opcodes that take it from a word of a second source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - name
+     - result for each limb k of the run
+   * - 0x35
+     - ``MONO_INDIRECT``
+     - ``DST + k`` = X^e (``SRC0 + k``)
+   * - 0x36
+     - ``MONO_SUB_INDIRECT``
+     - ``DST + k`` = X^e (``SRC0 + k``) - (``SRC0 + k``)
+
+- e is word ``IMM mod N`` of the limb ``SRC1``, reduced modulo 2N by keeping its low log2 N + 1
+  bits. Bits of ``IMM`` at and above log2 N are ignored.
+- Every limb of the run uses the same e. The result equals ``MONO`` or ``MONO_SUB`` with ``IMM`` = e.
+- ``SRC1`` is one handle with the degree and prime index of the operation. It is checked, bound and
+  ordered like every other source, so an ``RDIV`` that writes it completes before the exponent is
+  read.
+- ``IMM`` is dispatched as given, and the limb count, handle and parameter checks of the expansion
+  apply as to ``MONO``.
+- If the exponent word is poisoned, every word written is poisoned and the operation completes with
+  the uncorrectable status. If the word fails its carried residue check, the operation completes
+  with the retryable residue status.
+
+Until these opcodes exist, the expander treats them as unknown and faults with
+``LMF_FAULT_OPCODE``.
+
+LWE key switching
+~~~~~~~~~~~~~~~~~
+
+``LWE_KEYSWITCH`` switches an LWE sample (a, b) of dimension N under the key s to a sample of a
+smaller dimension n under the key s'. A sample of dimension n is held in one limb of degree N, with
+the mask in words 0 to n - 1, the body in word n and zero above, so n must be below N. The key row
+K(i, j) is such a sample encrypting s_i g_j under s', where g_j is the weight of digit j of the
+signed gadget decomposition (digit 0 the most significant). The command adds, for the indices i from
+first to first + V - 1,
+
+    ACC = ACC - sum over j of digit_j(a_i) K(i, j)
+
+to an accumulator ACC in place. Software starts ACC with b in word n and zeros elsewhere, and covers
+the indices 0 to N - 1 with as many commands as it needs. The phase of the final ACC under s' is
+then the phase of (a, b) under s plus the key and rounding noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - the mask a, one limb, a_i in word i
+   * - handle base 1 (h1)
+     - ACC, one limb, updated in place
+   * - handle base 2 (h2)
+     - scratch run of 2l handles, digits from h2 and key rows from h2 + l, unmapped at the end
+   * - host address 0, stride 0
+     - key rows of index first. Row j of index first + t is at ``address + (l t + j) * stride``,
+       negated and in Montgomery form, because ``MAC_BROADCAST`` adds and multiplies by 2^-32
+   * - immediate 0
+     - prime index
+   * - immediate 1
+     - bits [15:0] first, bits [23:16] V, 1 to 255
+   * - handle bases 3 to 7, host address 1, stride 1
+     - not used
+
+Each l has its own sequence, ``SEQ`` 9 for l = 3 and ``SEQ`` 13 for l = 2, and the gadget comes
+from the parameter block, whose levels must equal the sequence's l. The sequence emits
+2 + V (l + 1) micro-operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``DECOMP``
+     - ``DST`` h2 (``CNT`` l - 1), ``SRC0`` h0, ``IMM`` the gadget word
+   * - for t = 0 to V - 1: ``KEY_LOAD``
+     - ``DST`` h2 + l (``CNT`` l - 1), rows of index first + t
+   * - and for j = 0 to l - 1: ``MAC_BROADCAST``
+     - ``DST`` and ``SRC2`` h1, ``SRC0`` h2 + j, ``SRC1`` h2 + l + j, ``IMM`` immediate 1 + t
+   * - ``FREE``
+     - h2 to h2 + 2l - 1
+
+The block does not implement ``MAC_BROADCAST`` yet, so an ``LWE_KEYSWITCH`` descriptor faults with
+``LMF_FAULT_OPCODE`` at its first ``MAC_BROADCAST``, after the ``DECOMP`` and the first
+``KEY_LOAD`` have been dispatched.
+
+Broadcast multiply-accumulate (proposed, not yet implemented)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Key switching multiplies one digit by a whole key row, so one factor is a single scratchpad word
+that every lane needs. We propose one arithmetic opcode for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - name
+     - result for each limb k of the run
+   * - 0x19
+     - ``MAC_BROADCAST``
+     - ``DST + k`` = (``SRC2 + k``) + w (``SRC1 + k``) 2^-32 mod q
+
+- w is word ``IMM mod N`` of the limb ``SRC0``, the same for every lane and every limb of the run.
+  Bits of ``IMM`` at and above log2 N are ignored.
+- ``SRC0`` is one handle. ``SRC1`` and ``SRC2`` are runs of ``CNT + 1`` limbs. All three have the
+  degree and prime index of the operation and are checked, bound and ordered like the sources of
+  ``MAC``.
+- ``IMM`` is dispatched as given. The limb count, handle and parameter checks of the expansion apply
+  as to ``MAC``.
+- A poisoned w poisons every word written, and the operation completes with the uncorrectable
+  status. A w that fails its carried residue check completes it with the retryable residue status.
+  The multiplier and adder checks are those of ``MAC``.
+
+Until the opcode exists, the expander treats it as unknown and faults with ``LMF_FAULT_OPCODE``.

@@ -799,3 +799,70 @@ end a micro-operation arrive through its completion and are reported by the scor
      - unit to rel
      - 32
      - detail for the error log (address bits, page or slot)
+
+Indirect monomial port behaviour (proposed, not yet implemented)
+----------------------------------------------------------------
+
+``MONO_INDIRECT`` and ``MONO_SUB_INDIRECT`` (see the indirect monomial multiplication section of the
+interface specification) change the permutation unit's issue port only in what it reads first. No
+new port or field is needed, because the exponent's location travels in ``SRC1`` and ``IMM``.
+
+Operands of the two opcodes, in the terms of the operand table above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcodes
+     - reads
+     - writes
+     - scratch
+   * - ``MONO_INDIRECT``, ``MONO_SUB_INDIRECT``
+     - ``SRC0``, ``SRC1`` (one handle)
+     - ``DST``
+     - none
+
+The scoreboard treats ``SRC1`` as a source for hazards and binding, and the memory manager checks its
+degree and prime index against the operation as for any source.
+
+For an operation of degree N at ``LANES`` lanes, with w = ``IMM mod N``, the unit does the following
+before the first row of ``SRC0``:
+
+1. It requests a translation with ``xlt_req_opnd`` = ``OPND_SRC1``, ``xlt_req_limb`` = 0 and
+   ``xlt_req_block`` = ``(w / LANES) / 32``, the page-list block that holds row ``w / LANES``.
+2. It reads that row on its read port, at page entry ``(w / LANES) / 4 mod 8`` of the block and bank
+   ``(w / LANES) mod 4``.
+3. It takes lane ``w mod LANES`` of the returned row and keeps bits [log2 N : 0] as the exponent e.
+   A poison bit on that lane marks every word the operation writes as poison and makes it complete
+   with ``ST_UNCORR``. A mismatch between the word and its carried residue makes it complete with
+   ``ST_RESIDUE``.
+4. It runs the rows of ``SRC0`` exactly as ``MONO`` (``MONO_INDIRECT``) or ``MONO_SUB``
+   (``MONO_SUB_INDIRECT``) with ``IMM`` = e.
+
+The exponent costs one translation and one row read per operation, not per limb. A reissue after
+``ST_RESIDUE`` reads the exponent again. A kill during steps 1 to 3 completes the operation with
+``ST_ABORTED`` like a kill at any other row.
+
+Broadcast multiply-accumulate port behaviour (proposed, not yet implemented)
+----------------------------------------------------------------------------
+
+``MAC_BROADCAST`` (see the broadcast multiply-accumulate section of the interface specification) is
+issued to the modular arithmetic unit on its existing port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcodes
+     - reads
+     - writes
+     - scratch
+   * - ``MAC_BROADCAST``
+     - ``SRC0`` (one handle), ``SRC1``, ``SRC2``
+     - ``DST``
+     - none
+
+With w = ``IMM mod N``, the unit first translates ``OPND_SRC0`` limb 0, block ``(w / LANES) / 32``,
+reads row ``w / LANES`` and keeps lane ``w mod LANES`` with its residue and poison bit. It then runs
+the rows of ``SRC1`` and ``SRC2`` as ``MAC`` does, with w in place of the ``SRC0`` word in every
+lane. w can enter the lanes where ``SMUL`` takes ``CNST``, but it must keep its residue there, so that
+it is checked like any scratchpad word. This costs one translation and one row read per operation,
+and a reissue reads w again.

@@ -37,7 +37,7 @@ memory whatever order it issues them in.
      - the address map of the top-level bench, context programming, rings, records, scripts and
        expected images
    * - ``tfhe``
-     - RLWE encryption and RGSW key rows for the external product
+     - RLWE encryption and RGSW key rows for the external product, CMUX and blind rotation
 
 The transforms read their twiddles from the table in key memory at the address the parameter block
 names, exactly as the block does. A job therefore uses whatever table is in memory when it runs, which
@@ -54,7 +54,13 @@ The model is checked by ``python3 dv/model/selftest.py`` before it is trusted:
 - decomposition digits stay in ``[-B/2, B/2)`` and rebuild the rounded word;
 - the expanded external product matches the operation table of the sequence store section for one
   to four levels, and five levels fault with ``LMF_FAULT_PARAM`` before the transform;
-- the external product of an RLWE encryption with an RGSW key decrypts to the expected message.
+- the external product of an RLWE encryption with an RGSW key decrypts to the expected message;
+- ``CMUX``, ``SAMPLE_EXTRACT``, ``BLIND_ROTATE`` and ``LWE_KEYSWITCH`` expand to the operation tables
+  of their sections, ``MONO_SUB_INDIRECT`` takes its exponent from the named word modulo 2N, and
+  ``MAC_BROADCAST`` multiplies every lane by the named word.
+
+Each top-level test of a TFHE command also decrypts the model's result before the block is held to
+it.
 
 Arithmetic that the interface specification does not yet give is taken from the opcode comments of
 the shared definitions and may change with it: ``EXTRACT`` writes the mask of sample ``IMM`` of
@@ -201,6 +207,37 @@ follows the common test convention.
      - 16, 512
      - the same at N = 2,048 with l = 2 and a separate output run, at 448 of 512 pages
      - Verilator
+   * - ``top_cmux_1024``, ``top_cmux_2048``
+     - 16, 512
+     - one job at N = 1,024 (l = 3) and 2,048 (l = 2): LOAD of d0 and d1, ``CMUX`` with a selector
+       of 1 into a new run and ``CMUX`` with a selector of 0 in place of d0, each STOREd; both
+       outputs, and each decrypts in the model to the message it selects. The 2,048-point job
+       declares all 512 pages.
+     - Verilator
+   * - ``top_sample_extract_1024``, ``top_sample_extract_2048``
+     - 16, 512
+     - ``SAMPLE_EXTRACT`` of samples 0 to 2 and of N - 2 and N - 1 in two commands: every mask and
+       both body limbs, each sample decrypting in the model to its message coefficient
+     - Verilator
+   * - ``top_blind_rotate_1024``, ``top_blind_rotate_2048``
+     - 16, 512
+     - LOAD of an accumulator and an LWE mask, ``RDIV`` of the mask to modulus 2N, ``BLIND_ROTATE``
+       of indices 5 to 7 (l = 3) and 2,046 and 2,047 (l = 2), STORE. The model's accumulator
+       decrypts to the test polynomial times X^(sum of a_i s_i - b). Needs ``MONO_SUB_INDIRECT``.
+     - Verilator
+   * - ``top_lwe_keyswitch_1024``, ``top_lwe_keyswitch_2048``
+     - 16, 512
+     - LOAD of an LWE mask of dimension N and an accumulator holding the body, ``LWE_KEYSWITCH`` of
+       indices 0 to 2 and N - 2 and N - 1 in two commands to n = N / 4 (l = 3 at N = 1,024, l = 2
+       at N = 2,048), STORE. The model's result decrypts under the small key to the body minus the
+       switched part of the inner product. Needs ``MAC_BROADCAST``.
+     - Verilator
+   * - ``top_sequence_fault``
+     - 16, 512
+     - the test's own microcode: a sequence entry that faults with ``LMF_FAULT_PARAM`` when expanded,
+       right after a one-limb ``KEY_LOAD``, a two-limb ``KEY_LOAD`` and a two-limb ``LOAD``; fault
+       record, ``CTX_STATUS``, error log entry and detail, fault clear, then a good job
+     - Verilator
    * - ``top_perm_raw``
      - 16, 256
      - raw ``AUTO_EVAL``, ``AUTO_COEF`` (``k`` = 2N - 1 and 5), ``MONO`` (``a`` = 0, N and random),
@@ -253,8 +290,9 @@ follows the common test convention.
 Status
 ------
 
-Every 16-lane test passes in Verilator against the integrated ``lmf_top``. A build takes five to ten
-minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
+Every 16-lane test passes in Verilator against the integrated ``lmf_top``, apart from the tests of the
+commands that need a proposed micro-operation and ``top_sequence_fault``. A build takes five to ten
+minutes, and a test then runs 8,000 to 36,000 cycles in under ten seconds.
 
 .. list-table::
    :header-rows: 1
@@ -289,9 +327,39 @@ minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
    * - ``top_abort``
      - 12,110
      - pass
+   * - ``top_cmux_1024``
+     - 25,762
+     - pass
+   * - ``top_cmux_2048``
+     - 36,008
+     - pass
+   * - ``top_sample_extract_1024``
+     - 7,160
+     - pass
+   * - ``top_sample_extract_2048``
+     - 8,401
+     - pass
+   * - ``top_blind_rotate_1024``, ``top_blind_rotate_2048``
+     - 4,655
+     - fail: ``LMF_FAULT_OPCODE`` record, because ``MONO_SUB_INDIRECT`` is not implemented
+   * - ``top_lwe_keyswitch_1024``
+     - 4,962
+     - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
+   * - ``top_lwe_keyswitch_2048``
+     - 200,000
+     - fail: the opcode fault comes right after a two-limb ``KEY_LOAD``, and the context stays in KILL
+       with no record until the cycle limit
+   * - ``top_sequence_fault``
+     - 174,487
+     - fail: the first case gives its fault record, and after the second the context stays in KILL
+       with no record
    * - ``top_target_ntt``, ``top_target_mul``
      - 
      - not yet run to completion, see below
+
+The rows from ``top_cmux_1024`` to ``top_sequence_fault`` were run from one Verilator build of the
+harness at 16 lanes and 512 pages, which these tests share, with each test's case directory given by
+``+casedir``.
 
 Icarus runs the whole block at about 20 cycles a second, so every top-level test names Verilator only
 in its ``sims`` file. The script interpreter and the record and image checks were also brought up in
@@ -313,7 +381,8 @@ The following top-level tests have not landed:
 - several contexts at once, a follow-up JOB_BEGIN of a busy context, and twiddle tables rewritten
   across two contexts;
 - error responses on data, key and ring bursts, the watchdog, and a full completion ring;
-- every procedure command other than ``EXT_PRODUCT``, whose microcode has not been written;
+- the procedure commands other than ``EXT_PRODUCT``, ``CMUX``, ``SAMPLE_EXTRACT``, ``BLIND_ROTATE`` and
+  ``LWE_KEYSWITCH``, whose microcode has not been written;
 - ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` at the top level.
 
 Mutation testing
