@@ -1789,8 +1789,8 @@ sample extraction after the last step are not part of the command.
    * - handle bases 3 to 7, host address 1, stride 1
      - not used
 
-V is the loop count, so the digit count is fixed in each sequence: ``SEQ`` 8 is for l = 2 and
-``SEQ`` 12 for l = 3. The gadget comes from the parameter block, and its levels must equal the
+first + V must not exceed N. V is the loop count, so the digit count is fixed in each sequence:
+``SEQ`` 8 is for l = 2 and ``SEQ`` 12 for l = 3. The gadget comes from the parameter block, and its levels must equal the
 sequence's l.
 
 Each step emits 11 + 3 (2l - 1) micro-operations for l = 2 (20 in all) and 27 for l = 3, whose
@@ -1837,6 +1837,8 @@ We propose two permutation-unit opcodes that take it from a word of a second sou
 - e is word ``IMM mod N`` of the limb ``SRC1``, reduced modulo 2N by keeping its low log2 N + 1
   bits. Bits of ``IMM`` at and above log2 N are ignored.
 - Every limb of the run uses the same e. The result equals ``MONO`` or ``MONO_SUB`` with ``IMM`` = e.
+- ``MONO_INDIRECT`` serves the rotation by the body before the first blind-rotation step. A body
+  word that was negated before the switch to modulus 2N gives X^-b directly.
 - ``SRC1`` is one handle with the degree and prime index of the operation. It is checked, bound and
   ordered like every other source, so an ``RDIV`` that writes it completes before the exponent is
   read.
@@ -1862,8 +1864,9 @@ first to first + V - 1,
     ACC = ACC - sum over j of digit_j(a_i) K(i, j)
 
 to an accumulator ACC in place. Software starts ACC with b in word n and zeros elsewhere, and covers
-the indices 0 to N - 1 with as many commands as it needs. The phase of the final ACC under s' is
-then the phase of (a, b) under s plus the key and rounding noise.
+the indices 0 to N - 1 with as many commands as it needs, each with first + V at most N. The phase
+of the final ACC under s' is then the phase of (a, b) under s plus the key and rounding noise. After
+an ``RDIV`` to modulus 2N, ACC is in the form that ``BLIND_ROTATE`` reads, a_i in word i.
 
 .. list-table::
    :header-rows: 1
