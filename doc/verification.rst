@@ -210,9 +210,9 @@ follows the common test convention.
    * - ``top_cmux_1024``, ``top_cmux_2048``
      - 16, 512
      - one job at N = 1,024 (l = 3) and 2,048 (l = 2): LOAD of d0 and d1, ``CMUX`` with a selector
-       of 1 into a new run and ``CMUX`` with a selector of 0 in place of d0, each STOREd; both
-       outputs, and each decrypts in the model to the message it selects. The 2,048-point job
-       declares all 512 pages.
+       of 1 into a new run, with a selector of 0 in place of d0 and with a selector of 1 in place of
+       d1, each STOREd; all three outputs, and each decrypts in the model to the message it selects.
+       The 2,048-point job declares all 512 pages.
      - Verilator
    * - ``top_sample_extract_1024``, ``top_sample_extract_2048``
      - 16, 512
@@ -292,7 +292,7 @@ Status
 
 Every 16-lane test passes in Verilator against the integrated ``lmf_top``, apart from the tests of the
 commands that need a proposed micro-operation and ``top_sequence_fault``. A build takes five to ten
-minutes, and a test then runs 8,000 to 36,000 cycles in under ten seconds.
+minutes, and a test then runs 7,000 to 52,000 cycles in under a minute.
 
 .. list-table::
    :header-rows: 1
@@ -328,10 +328,10 @@ minutes, and a test then runs 8,000 to 36,000 cycles in under ten seconds.
      - 12,110
      - pass
    * - ``top_cmux_1024``
-     - 25,762
+     - 36,048
      - pass
    * - ``top_cmux_2048``
-     - 36,008
+     - 51,229
      - pass
    * - ``top_sample_extract_1024``
      - 7,160

@@ -42,7 +42,7 @@ def _finish(bench, ctx, job_number):
 
 
 def cmux_case(outdir, lanes, pages, degree, base_log, levels, job_number):
-    """CMUX with a selector of 1 into a new run, then with a selector of 0 in place of d0."""
+    """CMUX with a selector of 1 into a new run, of 0 in place of d0, and of 1 in place of d1."""
     bench, q, psi, params = _setup(outdir, lanes, pages, degree, base_log, levels, degree + 1)
     rng = bench.rng
     logn = params.logn
@@ -60,7 +60,7 @@ def cmux_case(outdir, lanes, pages, degree, base_log, levels, job_number):
         keys[bit] = bench.put_limbs(tfhe.rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng),
                                     key=True)
     input_addr = bench.put_limbs([d0[0], d0[1], d1[0], d1[1]])
-    output_addr = [bench.buffer(2 * limb_bytes, output=True) for _ in range(2)]
+    output_addr = [bench.buffer(2 * limb_bytes, output=True) for _ in range(3)]
 
     # ONE JOB
     ctx = bench.context(0)
@@ -71,17 +71,19 @@ def cmux_case(outdir, lanes, pages, degree, base_log, levels, job_number):
     ctx.add(cmd.free(8, cnt=1))
     ctx.add(cmd.cmux(4, 6, 4, 32, keys[0], limb_bytes, pidx=0))
     ctx.add(cmd.store(4, output_addr[0], logn, cnt=1, stride=limb_bytes))
+    ctx.add(cmd.cmux(4, 6, 6, 32, keys[1], limb_bytes, pidx=0))
+    ctx.add(cmd.store(6, output_addr[2], logn, cnt=1, stride=limb_bytes))
     job = ctx.end()
     ctx.doorbell()
     ctx.wait_record(job.record, timeout=200000)
     bench.compare([(address, 2 * limb_bytes) for address in output_addr])
 
     errors = []
-    for bit in (0, 1):
-        result = bench.data.read_words(output_addr[bit], 2 * degree).reshape(2, degree)
-        errors.append(int(_check_phase(f"CMUX with selector {bit}",
+    for output, bit in ((0, 0), (1, 1), (2, 1)):
+        result = bench.data.read_words(output_addr[output], 2 * degree).reshape(2, degree)
+        errors.append(_check_phase(f"CMUX {output + 1} with selector {bit}",
                                    tfhe.rlwe_phase(result[0], result[1], secret, q),
-                                   messages[bit], q)))
+                                   messages[bit], q))
     print(f"peak {job.peak} pages, decryption errors {errors} of {q // 16}")
     _finish(bench, ctx, job_number)
 
