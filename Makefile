@@ -15,6 +15,10 @@ COMMON_MODULES := $(sort $(wildcard rtl/common/lmf_*.v))
 BUILDS := $(foreach list,$(FILE_LISTS),$(shell sed -n '1s|^// *top: *||p' $(list)):$(list)) \
 	$(foreach module,$(COMMON_MODULES),$(basename $(notdir $(module))):$(module))
 
+# The whole block goes first. It is the longest lint by far, and the other builds run beside it.
+TOP_BUILD := lmf_top:rtl/lmf.f
+BUILDS := $(filter $(TOP_BUILD),$(BUILDS)) $(filter-out $(TOP_BUILD),$(BUILDS))
+
 # Elab reads the file lists at the reduced lane count, which read_slang ignores on a top without
 # that parameter. The checks concern structure that every lane repeats, and at full size the NTT
 # unit alone needs 7 minutes and 6 GB.
@@ -27,10 +31,11 @@ SYNTH_UNITS := \
 	lmf_bfly_r4:rtl/common/lmf_bfly_r4.v \
 	lmf_spm_slice:rtl/spm/lmf_spm_slice.v
 
-.PHONY: help test lint elab model synth-unit mutants clean
+.PHONY: help test top-target lint elab model synth-unit mutants clean
 
 help:
 	@echo "make test         unit and top-level tests in Verilator and Icarus"
+	@echo "make top-target   256-lane top-level target tests (not in CI)"
 	@echo "make lint         Verilator -Wall and slang on every shipped build"
 	@echo "make elab         Yosys elaboration, no latch, loop, undriven or multiply driven net"
 	@echo "make model        Murphi protocol models (not in CI)"
@@ -41,6 +46,10 @@ help:
 
 test:
 	dv/scripts/run_all.sh build/test
+
+# The 256-lane simulations run for minutes, so their build is optimized.
+top-target:
+	CXX_OPT=-O1 BUILD_JOBS=$(JOBS) dv/scripts/run_all.sh build/top-target $(dir $(wildcard dv/top/*/full_size))
 
 lint:
 	@test -n "$(strip $(BUILDS))" || { echo "FAIL  lint: no builds under rtl/"; exit 1; }

@@ -1,28 +1,51 @@
 #!/usr/bin/env bash
-# Run every test directory in each of its simulators and print the tally.
-# A test named in dv/known_failing.txt is run and reported, but does not fail the run.
+# usage: run_all.sh BUILDROOT [TESTDIR...]
 set -u
 buildroot=${1:-build/test}
+shift
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$buildroot"
 list=$buildroot/list.txt
-serial=$buildroot/serial.txt
+results=$buildroot/results.txt
 : > "$list"
-: > "$serial"
-# A test directory holding a file named serial is built and run alone after the others, because
-# its Verilator build of the full-size block needs most of the machine's memory.
-for dir in dv/unit/*/ dv/top/*/; do
-  [ -f "$dir/test.f" ] || continue
+: > "$results"
+
+# TEST LIST
+# By default every test runs except those holding a file named full_size, whose 256-lane build of
+# the block is left to make top-target.
+suite=0
+if [ $# -eq 0 ]; then
+  suite=1
+  set -- dv/unit/*/ dv/top/*/
+fi
+first=()
+units=()
+rest=()
+declare -A sizes
+for dir in "$@"; do
+  dir=${dir%/}
+  [ -f "$dir/test.f" ] || [ -f "$dir/prep.py" ] || continue
+  [ $suite -eq 1 ] && [ -f "$dir/full_size" ] && continue
   sims="verilator icarus"
   [ -f "$dir/sims" ] && sims=$(sed 's/#.*//' "$dir/sims")
   for sim in $sims; do
-    if [ -f "$dir/serial" ]; then
-      echo "${dir%/} $sim" >> "$serial"
+    if [ -f "$dir/test.f" ]; then
+      units+=("$dir $sim")
+      continue
+    fi
+
+    # The first top-level test of each size starts early, because it makes the shared build. Icarus
+    # builds in seconds but runs the block for minutes, so its top-level tests all start early.
+    size="$sim $(grep -o '+\(lanes\|pages\)=[0-9]*' "$dir/args" 2> /dev/null | sort | tr '\n' ' ')"
+    if [ $sim = icarus ] || [ -z "${sizes[$size]:-}" ]; then
+      sizes[$size]=1
+      first+=("$dir $sim")
     else
-      echo "${dir%/} $sim" >> "$list"
+      rest+=("$dir $sim")
     fi
   done
 done
+printf '%s\n' "${first[@]}" "${units[@]}" "${rest[@]}" | sed '/^$/d' > "$list"
 
 if [ ! -s "$list" ]; then
   echo "FAIL  runner: no tests found"
@@ -30,26 +53,28 @@ if [ ! -s "$list" ]; then
   exit 1
 fi
 
-results=$buildroot/results.txt
-: > "$results"
+# RUNS
 export buildroot results
+export BUILD_JOBS=${BUILD_JOBS:-1}
+export SUITE_RUN=$$.$(date +%s)
 run_one='
   if dv/scripts/run_test.sh "$0" "$1" "$buildroot"; then s=pass; else s=fail; fi
   echo "$s $(basename $0) $1" >> "$results"
 '
 xargs -r -P "$jobs" -L 1 sh -c "$run_one" < "$list"
-BUILD_JOBS=$jobs xargs -r -P 1 -L 1 sh -c "$run_one" < "$serial"
-cat "$serial" >> "$list"
 
 # The reference model checks itself (NTT round trip, NTT product against the schoolbook product).
-mkdir -p "$buildroot/python/model_selftest"
-if python3 dv/model/selftest.py > "$buildroot/python/model_selftest/run.log" 2>&1; then
-  echo "pass model_selftest python" >> "$results"
-else
-  echo "fail model_selftest python" >> "$results"
+if [ $suite -eq 1 ]; then
+  mkdir -p "$buildroot/python/model_selftest"
+  if python3 dv/model/selftest.py > "$buildroot/python/model_selftest/run.log" 2>&1; then
+    echo "pass model_selftest python" >> "$results"
+  else
+    echo "fail model_selftest python" >> "$results"
+  fi
+  echo "dv/model python" >> "$list"
 fi
-echo "dv/model python" >> "$list"
 
+# TALLY
 passed=0
 failed=0
 known=0

@@ -258,7 +258,7 @@ class Bench:
         self.initial_data = HostImage(DATA_BASE, DATA_BYTES)
         self.initial_key = HostImage(KEY_BASE, KEY_BYTES)
         self.expander = cmd.Expander(cmd.shipped_microcode(), lanes)
-        self.lines = []
+        self.lines = [f"size {lanes} {pages}"]
         self.files = 0
         self.next_param = PARAM_AREA
         self.next_buffer = BUFFER_AREA

@@ -689,7 +689,14 @@ module lmf_top_harness #(
       command = "";
       fields  = $sscanf(text, "%s", command);
       if (fields < 1 || command == "" || command.substr(0, 0) == "#") continue;
-      if (command == "load") begin
+      if (command == "size") begin
+        void'($sscanf(text, "%s %d %d", command, a, b));
+        if (a != LANES || b != PAGES) begin
+          report($sformatf("case written for %0d lanes and %0d pages, build has %0d and %0d", a, b,
+                           LANES, PAGES));
+          break;
+        end
+      end else if (command == "load") begin
         void'($sscanf(text, "%s %s %s", command, word, name));
         if (word == "key") key_mem.load_hex({casedir, "/", name});
         else data_mem.load_hex({casedir, "/", name});
@@ -732,7 +739,10 @@ module lmf_top_harness #(
         void'($sscanf(text, "%s %s %d %d %d", command, name, a, b, c));
         d = figure[a] - ((b < 0) ? 0 : figure[b]);
         $display("figure %s = %0d cycles (limit %0d)", name, d, c);
-        if (c > 0 && d > c) report($sformatf("%s takes %0d cycles, limit %0d", name, d, c));
+        if (figure[a] < 0 || (b >= 0 && figure[b] < 0))
+          report($sformatf("%s lacks one of its measurements", name));
+        else if (d <= 0) report($sformatf("%s is %0d cycles, not a duration", name, d));
+        else if (c > 0 && d > c) report($sformatf("%s takes %0d cycles, limit %0d", name, d, c));
       end else if (command == "compare") begin
         void'($sscanf(text, "%s %s", command, name));
         compare_image({casedir, "/", name});
@@ -789,22 +799,26 @@ module lmf_top_harness #(
     $finish;
   endfunction
 
-  // Every test runs its case directory's script.
-  initial begin
-    void'($value$plusargs("casedir=%s", casedir));
-    void'($value$plusargs("max_cycles=%d", watchdog));
-    for (int k = 0; k < FIGURES; k++) figure[k] = 0;
-    for (int k = 0; k < AW_LOG; k++) begin
-      aw_log_addr[k]  = '0;
-      aw_log_cycle[k] = -1;
-    end
-  end
-
   task automatic run(input string name);
     test_name = name;
     reset_block(16, 0, '0, '0, '0);
     run_script({casedir, "/script"});
     finish();
   endtask
+
+  // TEST SELECTION
+  // The harness is the top module of a shared build and runs the test named by +test. A wrapper
+  // that instantiates it calls run itself instead.
+  initial begin
+    string name;
+    void'($value$plusargs("casedir=%s", casedir));
+    void'($value$plusargs("max_cycles=%d", watchdog));
+    for (int k = 0; k < FIGURES; k++) figure[k] = -1;
+    for (int k = 0; k < AW_LOG; k++) begin
+      aw_log_addr[k]  = '0;
+      aw_log_cycle[k] = -1;
+    end
+    if ($value$plusargs("test=%s", name)) run(name);
+  end
 
 endmodule

@@ -15,4 +15,3 @@ dv/bfm/lmf_axil_host_bfm.sv
 dv/bfm/lmf_axi_mem_model.sv
 dv/bfm/lmf_axi_key_model.sv
 dv/top/common/lmf_top_harness.sv
-dv/top/top_target_mul/tb_top_target_mul.sv
