@@ -32,31 +32,35 @@ def measured_job(number, products, figure):
     ctx.add(cmd.load(0, inputs_addr, LOGN, cnt=1, stride=LIMB))
     ctx.doorbell()
     bench.line("idle data 200 100000")
+    bench.line(f"guard {inputs_addr:x} {inputs_addr + 2 * LIMB:x}")
     for _ in range(products):
         ctx.add(cmd.uop("MUL", dst=2, src0=0, src1=1, logn=LOGN))
     job = ctx.end()
     ctx.doorbell()
     ctx.wait_record(job.record, timeout=100000)
+    bench.line("guard_check 0")
     bench.line(f"measure {figure}")
 
 
-# MEASUREMENT
-# The figure is the doorbell-to-record time of the job with the product minus that of the same job
-# without it, so the descriptor fetch, expansion, JOB_END and the record write cancel out.
-measured_job(0xD0, 0, 0)
-measured_job(0xD1, 1, 1)
-bench.line(f"figure mul_65536 1 0 {LIMIT}")
-
 # RESULT
-ctx.begin(0xD2, params)
+# The checked job runs first, so the measured jobs find the block past its start-up after reset.
+ctx.begin(0xD0, params)
 ctx.add(cmd.load(0, inputs_addr, LOGN, cnt=1, stride=LIMB))
 ctx.add(cmd.uop("MUL", dst=2, src0=0, src1=1, logn=LOGN))
 ctx.add(cmd.store(2, out, LOGN))
-job = ctx.end()
+result = ctx.end()
 ctx.doorbell()
-ctx.wait_record(job.record, timeout=100000)
+ctx.wait_record(result.record, timeout=100000)
 bench.compare([(out, LIMB)])
 if not (bench.data.read_words(out, DEGREE) == m.mont_mul(inputs[0], inputs[1], q)).all():
     sys.exit("model product differs from the reference")
-print(f"peak {job.peak} pages")
+
+# MEASUREMENT
+# The figure is the doorbell-to-record time of the job with the product minus that of the same job
+# without it, so the descriptor fetch, expansion, JOB_END and the record write cancel out. No read of
+# the input limbs may fall between the second doorbell and the record.
+measured_job(0xD1, 0, 0)
+measured_job(0xD2, 1, 1)
+bench.line(f"figure mul_65536 1 0 {LIMIT}")
+print(f"peak {result.peak} pages")
 bench.save()

@@ -37,34 +37,38 @@ def measured_job(number, transforms, figure):
     ctx.add(cmd.load(0, x_addr, LOGN))
     ctx.doorbell()
     bench.line("idle data 200 100000")
+    bench.line(f"guard {x_addr:x} {x_addr + LIMB:x}")
     for _ in range(transforms):
         ctx.add(cmd.uop("NTT_FWD", dst=0, src0=0, logn=LOGN))
     job = ctx.end()
     ctx.doorbell()
     ctx.wait_record(job.record, timeout=100000)
+    bench.line("guard_check 0")
     bench.line(f"measure {figure}")
 
 
-# MEASUREMENTS
-# Each figure is the doorbell-to-record time of a job minus that of a job with one transform less,
-# so the descriptor fetch, expansion, JOB_END and the record write cancel out.
-measured_job(0xE0, 0, 0)
-measured_job(0xE1, 1, 1)
-measured_job(0xE2, 2, 2)
-bench.line(f"figure ntt_65536_cold 1 0 {LIMIT}")
-bench.line(f"figure ntt_65536_prefetched 2 1 {LIMIT}")
-
 # RESULT
-ctx.begin(0xE3, params)
+# The checked job runs first, so the measured jobs find the block past its start-up after reset.
+ctx.begin(0xE0, params)
 ctx.add(cmd.load(0, x_addr, LOGN))
 ctx.add(cmd.uop("NTT_FWD", dst=1, src0=0, logn=LOGN))
 ctx.add(cmd.store(1, out, LOGN))
-job = ctx.end()
+result = ctx.end()
 ctx.doorbell()
-ctx.wait_record(job.record, timeout=100000)
+ctx.wait_record(result.record, timeout=100000)
 bench.compare([(out, LIMB)])
 x = bench.data.read_words(x_addr, DEGREE)
 if not (bench.data.read_words(out, DEGREE) == m.ntt(x, q, psi)).all():
     sys.exit("model transform differs from the reference")
-print(f"peak {job.peak} pages")
+
+# MEASUREMENTS
+# Each figure is the doorbell-to-record time of a job minus that of a job with one transform less,
+# so the descriptor fetch, expansion, JOB_END and the record write cancel out. No read of the input
+# limb may fall between the second doorbell and the record.
+measured_job(0xE1, 0, 0)
+measured_job(0xE2, 1, 1)
+measured_job(0xE3, 2, 2)
+bench.line(f"figure ntt_65536_cold 1 0 {LIMIT}")
+bench.line(f"figure ntt_65536_prefetched 2 1 {LIMIT}")
+print(f"peak {result.peak} pages")
 bench.save()
