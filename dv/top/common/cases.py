@@ -77,7 +77,7 @@ def ext_product_case(outdir, lanes, pages, degree, base_log, levels, in_place, j
 # Context 0 is the victim and context 1 the survivor, each with its own prime and tables so that no
 # twiddle slot is shared. Both jobs are rung together and the survivor runs well past the fault.
 VICTIM, SURVIVOR = 0, 1
-CAUSE_CODE = dict(residue="RESIDUE", uncorr="UNCORR", data_read="DATA_BUS", data_write="DATA_BUS",
+CAUSE_CODE = dict(residue="RESIDUE", uncorr="UNCORR", uncorr_stored="UNCORR", data_read="DATA_BUS", data_write="DATA_BUS",
                   key_read="KEY_BUS", watchdog="WATCHDOG", abort="ABORT", abort_key="ABORT")
 
 
@@ -137,7 +137,9 @@ def containment_case(outdir, cause, seed):
     if cause == "residue":
         bench.line(f"residue ntt {VICTIM} {cmd.OP['NTT_FWD']:x} 2 2")
     elif cause == "uncorr":
-        bench.line(f"poison {VICTIM} {cmd.OP['MUL']:x} 2")
+        bench.line(f"poison read {VICTIM} {cmd.OP['MUL']:x} 2")
+    elif cause == "uncorr_stored":
+        bench.line(f"poison load {VICTIM} {cmd.OP['LOAD']:x} 0")
     elif cause == "data_read":
         bench.line(f"error data 0 {victim_in + limb:x} {victim_in + 2 * limb - 1:x} 2 2")
     elif cause == "data_write":
@@ -155,8 +157,16 @@ def containment_case(outdir, cause, seed):
     bench.line(f"drain_range {victim_out:x} {follow_out + 2 * limb:x}")
     bench.line(f"drain_range {victim_key:x} {victim_key + key_limbs * limb:x}")
     bench.line(f"guard {follow_out:x} {follow_out + 2 * limb:x}")
-    victim.doorbell()
-    survivor.doorbell()
+    if cause == "uncorr_stored":
+        # The survivor's load must be over before the victim's starts, because the poison is
+        # placed on the first row that the data DMA writes after the victim's LOAD issues.
+        survivor.doorbell()
+        bench.poll(survivor.reg("CTX_STATUS"), 0x7, b.STATE["RUN"])
+        bench.line("idle data 50 20000")
+        victim.doorbell()
+    else:
+        victim.doorbell()
+        survivor.doorbell()
     if cause == "abort":
         bench.line("wait_keys 4 20000")
         bench.line("drain_open 0")
@@ -170,7 +180,7 @@ def containment_case(outdir, cause, seed):
     if cause == "residue":
         bench.line("residue_check 2 1")
         bench.read(b.FAULT_COUNT + 4 * 9, 2)
-    elif cause == "uncorr":
+    elif cause in ("uncorr", "uncorr_stored"):
         bench.line("poison_check")
 
     # FAULTED STATE

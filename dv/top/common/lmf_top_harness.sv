@@ -476,13 +476,14 @@ module lmf_top_harness #(
   // FAULT INJECTION
   // The status of a chosen micro-operation's completion is forced to ST_RESIDUE for the one cycle
   // of its pulse, a data bit is flipped on its first scratchpad write, or a poison bit is forced
-  // onto one lane of a read response. The operation is found by context, opcode and destination at
-  // issue, and then followed by its window tag.
+  // onto one lane of the first MAU source row it reads or the first row a LOAD writes. The operation
+  // is found by context, opcode and destination at issue, and then followed by its window tag.
   localparam int UNIT_MAU = 0;
   localparam int UNIT_NTT = 1;
   localparam int POISON_LANE = 3;
   localparam int ROW_W = LANES * `LMF_LANE_W;
   localparam int POISON_BIT = `LMF_SPM_P_MAU_RD0 * ROW_W + POISON_LANE * `LMF_LANE_W + 39;
+  localparam int STORED_POISON_BIT = `LMF_SPM_P_DMA_WR * ROW_W + POISON_LANE * `LMF_LANE_W + 39;
   localparam int FLIP_LANE = 2;
   localparam int FLIP_DATA_BIT = 5;
   localparam int MAU_FLIP_BIT = `LMF_SPM_P_MAU_WR * ROW_W + FLIP_LANE * `LMF_LANE_W + FLIP_DATA_BIT;
@@ -506,6 +507,7 @@ module lmf_top_harness #(
   bit poison_armed = 0;
   bit poison_bound = 0;
   bit poison_held = 0;
+  bit poison_stored = 0;
   int poison_ctx;
   int poison_op;
   int poison_dst;
@@ -539,6 +541,7 @@ module lmf_top_harness #(
     end
     if (poison_held) begin
       release dut.spm_rsp_rdata[POISON_BIT];
+      release dut.spm_req_wdata[STORED_POISON_BIT];
       poison_held = 0;
     end
     if (flip_held) begin
@@ -610,7 +613,22 @@ module lmf_top_harness #(
                  cycle);
       end
     end
-    if (rst_n && poison_armed) begin
+    if (rst_n && poison_armed && poison_stored) begin
+      if (!poison_bound && dut.dma_iss_valid && dut.dma_iss_ready && uop_matches(
+              dut.dma_iss_uop, poison_ctx, poison_op, poison_dst
+          )) begin
+        poison_bound = 1;
+        $display("inject: poison armed for tag %0d at cycle %0d", dut.dma_iss_tag, cycle);
+      end else if (poison_bound && dut.spm_req_valid[`LMF_SPM_P_DMA_WR] &&
+                   dut.spm_req_ready[`LMF_SPM_P_DMA_WR]) begin
+        force dut.spm_req_wdata[STORED_POISON_BIT] = 1'b1;
+        poison_held  = 1;
+        poison_armed = 0;
+        $display("inject: poison written to lane %0d of page %0d at cycle %0d", POISON_LANE,
+                 dut.spm_req_page[`LMF_SPM_P_DMA_WR*`LMF_PAGE_W+:`LMF_PAGE_W], cycle);
+      end
+    end
+    if (rst_n && poison_armed && !poison_stored) begin
       if (!poison_bound && dut.mau_iss_valid && dut.mau_iss_ready && uop_matches(
               dut.mau_iss_uop, poison_ctx, poison_op, poison_dst
           )) begin
@@ -1085,14 +1103,15 @@ module lmf_top_harness #(
         void'($sscanf(text, "%s %d %d", command, a, b));
         expect_injected(int'(a), int'(b));
       end else if (command == "poison") begin
-        void'($sscanf(text, "%s %d %h %h", command, a, b, c));
+        void'($sscanf(text, "%s %s %d %h %h", command, word, a, b, c));
+        poison_stored = word == "load";
         poison_ctx   = int'(a);
         poison_op    = int'(b);
         poison_dst   = int'(c);
         poison_bound = 0;
         poison_armed = 1;
       end else if (command == "poison_check") begin
-        if (poison_armed) report("the poisoned read never happened");
+        if (poison_armed) report("the poisoned word never reached the scratchpad port");
       end else if (command == "drain") begin
         void'($sscanf(text, "%s %h %h", command, a, b));
         drain_record_lo = 64'(a);
