@@ -70,7 +70,15 @@ Testbench
 the AXI4-Lite host model, the data memory model, the key store model, the bus monitors, a cycle
 watchdog and the script interpreter. A test's top module instantiates the harness with its sizes and
 calls ``run``. Every bus model shares ``rst_n`` with the block. The checker ``lmf_top_chk`` is bound
-to ``lmf_top`` under Verilator.
+to ``lmf_top`` under Verilator. Any 16-lane build of the harness runs any 16-lane case directory with
+``+casedir=DIR``, and ``+test=NAME`` sets the name printed in the result line.
+
+Faults are injected only at unit boundaries of the unit boundaries note, with ``force`` on nets of
+``lmf_top`` for one cycle: the ``cpl_status`` of a unit's completion, one data bit of a unit's
+scratchpad write port, and the poison bit of one lane of a read response or of a write. The design has
+no switch for fault injection. An uncorrectable operand word is made with the poison bit, on the read
+response or on the write that stores it, because the testbench does not reach into the scratchpad
+macro models.
 
 .. list-table:: Host address map
    :header-rows: 1
@@ -124,8 +132,25 @@ decimal.
        cycle after it
    * - ``latency``, ``pressure``
      - random latency and ready or valid percentages of a memory model
-   * - ``idle``, ``quiet``, ``wait_writes``, ``wait``, ``initdone``, ``irq``
+   * - ``idle``, ``quiet``, ``wait_writes``, ``wait_keys``, ``wait``, ``initdone``, ``irq``
      - waits and checks on bus activity, ``STATUS.INIT_DONE`` and the interrupt pin
+   * - ``error data|key SLOT LO HI RESP [RW]``, ``noerror data|key``
+     - answers every burst that touches ``[LO, HI]`` with ``RESP``, on reads, writes or both for the
+       data memory (``RW`` bit 1 reads, bit 0 writes)
+   * - ``residue mau|ntt CTX OP DST COUNT``
+     - follows the micro-operation of that context, opcode and destination from its issue by its tag,
+       and forces its first ``COUNT`` completions to ``ST_RESIDUE``
+   * - ``flip mau|ntt``
+     - flips data bit 5 of lane 2 on the first scratchpad write of the operation chosen by ``residue``
+   * - ``residue_check FAILED REISSUES``, ``flip_check``
+     - failed completions and reissues seen, and whether the flip happened
+   * - ``poison read|load CTX OP DST``, ``poison_check``
+     - sets the poison bit of lane 3 in the first ``MAU_RD0`` read response after a MAU operation
+       issues (``read``), or in the first row that the data DMA writes after a LOAD issues (``load``),
+       so that the word is stored as poison
+   * - ``drain REC_LO REC_HI``, ``drain_range LO HI``, ``drain_open MIN``, ``drain_check``
+     - tracks the bursts of a faulted context by address and ID: none may be open when its record
+       is written, and none may start after it
 
 Records are checked in every word except the cycle count. Fault records are also not checked in their
 descriptor count and ring index, because the specification leaves open how far a faulting job got.
@@ -240,6 +265,48 @@ follows the common test convention.
        after the last write response, no burst to the output after the record, a second abort
        ignored, fault clear and a new job
      - Verilator
+   * - ``top_retry_inplace``
+     - 16, 256
+     - one job each: ``x = NTT(x)`` with a store of the transform and the younger ``x = a * b``
+       behind it, ``y = NTT(x)`` with the younger ``x = a * b``, and ``x = x + a * b`` with the
+       younger ``a = b + b``; first the chosen operation's first completion is forced to
+       ``ST_RESIDUE``, then the in-place NTT and MAC fail through one flipped bit on their first
+       scratchpad write; one reissue each, stored results, ``FAULT_COUNT`` of the NTT and MAU, no
+       error log entry
+     - Verilator
+   * - ``top_retry_second``
+     - 16, 256
+     - the containment checks below for an in-place NTT whose completion is forced to ``ST_RESIDUE``
+       twice (``LMF_FAULT_RESIDUE``), with one reissue between and a ``FAULT_COUNT`` of 2
+     - Verilator
+   * - ``top_contain_uncorr``, ``top_contain_uncorr_stored``, ``top_contain_data_read``,
+       ``top_contain_data_write``, ``top_contain_key_read``, ``top_contain_watchdog``,
+       ``top_contain_abort``
+     - 16, 256
+     - the containment checks below for, in turn, a poisoned source word of a ``MUL`` on its read
+       and on the LOAD that stored it (``LMF_FAULT_UNCORR``, the second with the survivor's load
+       finished before the victim is rung), SLVERR on one limb of a LOAD and of a STORE (``LMF_FAULT_DATA_BUS``),
+       SLVERR on one limb of a ``KEY_LOAD`` (``LMF_FAULT_KEY_BUS``), a watchdog budget of 800 cycles
+       against eight transforms (``LMF_FAULT_WATCHDOG``) and a host abort (``LMF_FAULT_ABORT``)
+     - Verilator
+   * - ``top_abort_key``
+     - 16, 256
+     - the containment checks for an abort with at least one burst of a six-limb ``KEY_LOAD`` open,
+       key latency 400 to 800 cycles
+     - Verilator
+   * - ``top_quota_wait``
+     - 16, 256
+     - a job holding 160 pages; jobs of 150, 150 and 48 pages queued behind it in that order, all
+       still QUEUED 500 cycles later; a job declaring 120 pages against a quota of 100 gets its QUOTA
+       record while they wait, raises ``DONE`` and leaves its context IDLE; the jobs are admitted in
+       arrival order with no bypass (neither later job has a record when the first has), results
+     - Verilator
+   * - ``top_followup_admit``
+     - 16, 256
+     - context 0 runs twelve transforms with a second job rung behind it; context 1 is admitted and
+       completes while context 0 is still in RUN with no record and the first job's
+       ``JOB_NUMBER``; then both jobs of context 0 complete in order, results
+     - Verilator
    * - ``top_target_ntt``
      - 256, 256
      - 65,536-point forward NTT of a resident limb, cold and prefetched, each at most 4,800 cycles,
@@ -250,11 +317,45 @@ follows the common test convention.
      - element-wise product of two resident 65,536-word limbs in at most 284 cycles, and the result
      - Verilator
 
+Containment checks
+~~~~~~~~~~~~~~~~~~
+
+The containment tests share one scenario (``containment_case`` in ``dv/top/common/cases.py``).
+Context 0 and context 1 run on separate primes and tables, so they share no twiddle slot, with random
+latency and backpressure on both masters. Context 0 is rung with the failing job (two LOADed limbs,
+a two-limb ``KEY_LOAD``, ``MUL``, ``NTT_FWD``, ``ADD`` and a seven-limb STORE) and a follow-up job
+behind it. Context 1 is rung at the same time with three forward and inverse transform pairs, so it
+runs well past the fault. We check that:
+
+- the fault record of context 0 carries the expected code, ``CTX_STATUS`` reads FAULTED with the
+  code, ``IRQ_STATUS.FAULT[0]`` is set and the oldest error log entry names the context and the code;
+- every burst of context 0 (its input, output, follow-up output and key ranges) has completed, write
+  responses included, when its record is written, and none starts after it;
+- the follow-up job never reaches the bus, and ``FAULT_CLEAR`` leaves the context IDLE with
+  ``RING_HEAD`` at the tail;
+- context 1 writes an OK record and its results equal the model's;
+- a job of context 1 that declares all 256 pages is then admitted and completes, so no page or
+  reservation of context 0 was kept;
+- context 0 runs a new job after the clear.
+
 Status
 ------
 
 Every 16-lane test passes in Verilator against the integrated ``lmf_top``. A build takes five to ten
-minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
+minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds. The fault injection,
+containment and admission tests were run from one build of the harness with ``+casedir``, and the
+16-lane tests at 256 pages were run again on that build after the harness gained its injection and
+drain commands. The two external product tests at 512 pages were run again on a build of that harness
+at 512 pages.
+
+A few figures from these runs:
+
+- a forced or write-port residue failure costs one reissue, 4 cycles after the failed completion;
+- the fault record of a failed LOAD, MUL or ``KEY_LOAD`` follows admission by 501 to 661 cycles, and
+  the watchdog record by 804 cycles against a budget of 800;
+- up to 16 bursts of the faulted context were open when the fault or abort arrived, and none when
+  its record was written;
+- a job over its quota got its record 114 cycles after its doorbell while three jobs waited.
 
 .. list-table::
    :header-rows: 1
@@ -289,6 +390,42 @@ minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
    * - ``top_abort``
      - 12,110
      - pass
+   * - ``top_retry_inplace``
+     - 19,468
+     - pass
+   * - ``top_retry_second``
+     - 15,259
+     - pass
+   * - ``top_contain_uncorr``
+     - 14,153
+     - pass
+   * - ``top_contain_uncorr_stored``
+     - 13,069
+     - pass
+   * - ``top_contain_data_read``
+     - 13,754
+     - pass
+   * - ``top_contain_data_write``
+     - 14,332
+     - pass
+   * - ``top_contain_key_read``
+     - 14,115
+     - pass
+   * - ``top_contain_watchdog``
+     - 13,845
+     - pass
+   * - ``top_contain_abort``
+     - 13,648
+     - pass
+   * - ``top_abort_key``
+     - 16,880
+     - pass
+   * - ``top_quota_wait``
+     - 21,016
+     - pass
+   * - ``top_followup_admit``
+     - 19,050
+     - pass
    * - ``top_target_ntt``, ``top_target_mul``
      - 
      - not yet run to completion, see below
@@ -300,8 +437,6 @@ traffic with reset in mid-traffic, and it fired on an ID out of range and on a m
 
 The following top-level tests have not landed:
 
-- retry of an in-place NTT and an in-place multiply-accumulate with a forced residue failure and a
-  younger writer of the source in flight;
 - abort of a context during a twiddle fill shared with another context, and an error response on a
   shared fill;
 - an uncorrectable word in a twiddle slot shared by two contexts;
@@ -309,10 +444,9 @@ The following top-level tests have not landed:
 - the fault campaign of 2,000 upsets on scratchpad outputs and multiplier lanes during a mixed CKKS
   and TFHE stream;
 - page release within 5,000 cycles of a fault, with the other contexts' throughput measured;
-- a page quota exhausted while jobs wait, quota rejection and an under-declared peak;
-- several contexts at once, a follow-up JOB_BEGIN of a busy context, and twiddle tables rewritten
-  across two contexts;
-- error responses on data, key and ring bursts, the watchdog, and a full completion ring;
+- an under-declared peak;
+- twiddle tables rewritten across two contexts;
+- error responses on ring bursts, and a full completion ring;
 - every procedure command other than ``EXT_PRODUCT``, whose microcode has not been written;
 - ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` at the top level.
 
