@@ -285,9 +285,10 @@ follows the common test convention.
      - 16, 256
      - the containment checks below for, in turn, a poisoned source word of a ``MUL`` on its read
        and on the LOAD that stored it (``LMF_FAULT_UNCORR``, the second with the survivor's load
-       finished before the victim is rung), SLVERR on one limb of a LOAD and of a STORE (``LMF_FAULT_DATA_BUS``),
-       SLVERR on one limb of a ``KEY_LOAD`` (``LMF_FAULT_KEY_BUS``), a watchdog budget of 800 cycles
-       against eight transforms (``LMF_FAULT_WATCHDOG``) and a host abort (``LMF_FAULT_ABORT``)
+       finished before the victim is rung), SLVERR on one limb of a LOAD and of a STORE
+       (``LMF_FAULT_DATA_BUS``), SLVERR on one limb of a ``KEY_LOAD`` (``LMF_FAULT_KEY_BUS``), a
+       watchdog budget of 800 cycles against eight transforms (``LMF_FAULT_WATCHDOG``) and a host
+       abort (``LMF_FAULT_ABORT``)
      - Verilator
    * - ``top_abort_key``
      - 16, 256
@@ -351,10 +352,10 @@ at 512 pages.
 A few figures from these runs:
 
 - a forced or write-port residue failure costs one reissue, 4 cycles after the failed completion;
-- the fault record of a failed LOAD, MUL or ``KEY_LOAD`` follows admission by 501 to 661 cycles, and
-  the watchdog record by 804 cycles against a budget of 800;
-- up to 16 bursts of the faulted context were open when the fault or abort arrived, and none when
-  its record was written;
+- the cycle count of the fault record (admission to kill) is 501 to 661 for a failed LOAD, ``MUL`` or
+  ``KEY_LOAD``, and 804 for the watchdog against a budget of 800;
+- up to 16 bursts of the faulted context were open at once before its record (12 and 16 when the
+  two aborts were written), and none when the record was written;
 - a job over its quota got its record 114 cycles after its doorbell while three jobs waited.
 
 .. list-table::
