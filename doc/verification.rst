@@ -329,7 +329,8 @@ behind it. Context 1 is rung at the same time with three forward and inverse tra
 runs well past the fault. We check that:
 
 - the fault record of context 0 carries the expected code, ``CTX_STATUS`` reads FAULTED with the
-  code, ``IRQ_STATUS.FAULT[0]`` is set and the oldest error log entry names the context and the code;
+  code and no descriptor held on chip, ``IRQ_STATUS.FAULT[0]`` is set and the oldest error log entry
+  names the context and the code;
 - every burst of context 0 (its input, output, follow-up output and key ranges) has completed, write
   responses included, when its record is written, and none starts after it;
 - the follow-up job never reaches the bus, and ``FAULT_CLEAR`` leaves the context IDLE with

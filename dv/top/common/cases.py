@@ -184,7 +184,8 @@ def containment_case(outdir, cause, seed):
         bench.line("poison_check")
 
     # FAULTED STATE
-    bench.read(victim.reg("CTX_STATUS"), b.STATE["FAULTED"] | code << 8, 0xFF07)
+    # The follow-up job's descriptors must have been dropped from the chip as well.
+    bench.read(victim.reg("CTX_STATUS"), b.STATE["FAULTED"] | code << 8, 0x1FFF07)
     bench.read(b.IRQ_STATUS, 1 << (16 + VICTIM), 1 << (16 + VICTIM))
     bench.read(b.ERRLOG_ENTRY, 1 << 31 | code << 16 | VICTIM << 8, 0x80FF0F00)
 
