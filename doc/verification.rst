@@ -346,9 +346,9 @@ minutes, and a test then runs 7,000 to 52,000 cycles in under a minute.
      - 4,962
      - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
    * - ``top_lwe_keyswitch_2048``
-     - 200,000
+     - 73,634
      - fail: the opcode fault comes right after a two-limb ``KEY_LOAD``, and the context stays in KILL
-       with no record until the cycle limit
+       with no record for the 60,000 cycles the test waits
    * - ``top_sequence_fault``
      - 174,487
      - fail: the first case gives its fault record, and after the second the context stays in KILL

@@ -169,7 +169,7 @@ def blind_rotate_case(outdir, lanes, pages, degree, base_log, levels, first, cou
     ctx.add(cmd.store(4, output_addr, logn, cnt=1, stride=limb_bytes))
     job = ctx.end()
     ctx.doorbell()
-    ctx.wait_record(job.record, timeout=400000)
+    ctx.wait_record(job.record, timeout=150000)
     bench.compare([(output_addr, 2 * limb_bytes)])
 
     # The accumulator must hold X^(sum of a_i s_i - b) times the test polynomial.
@@ -221,7 +221,7 @@ def lwe_keyswitch_case(outdir, lanes, pages, degree, small_dim, base_log, levels
     ctx.add(cmd.store(5, output_addr, logn))
     job = ctx.end()
     ctx.doorbell()
-    ctx.wait_record(job.record, timeout=200000)
+    ctx.wait_record(job.record, timeout=60000)
     bench.compare([(output_addr, limb_bytes)])
 
     # The new sample's phase under the small key must be b minus the switched part of <a, s>.
