@@ -334,13 +334,13 @@ minutes, and a test then runs 7,000 to 52,000 cycles in under a minute.
      - 51,229
      - pass
    * - ``top_sample_extract_1024``
-     - 7,160
+     - 7,204
      - pass
    * - ``top_sample_extract_2048``
-     - 8,401
+     - 8,584
      - pass
    * - ``top_blind_rotate_1024``, ``top_blind_rotate_2048``
-     - 4,655
+     - 4,855
      - fail: ``LMF_FAULT_OPCODE`` record, because ``MONO_SUB_INDIRECT`` is not implemented
    * - ``top_lwe_keyswitch_1024``
      - 4,962
