@@ -439,21 +439,21 @@ A few figures from these runs:
      - 51,229
      - pass
    * - ``top_sample_extract_1024``
-     - 7,160
+     - 7,204
      - pass
    * - ``top_sample_extract_2048``
-     - 8,401
+     - 8,584
      - pass
    * - ``top_blind_rotate_1024``, ``top_blind_rotate_2048``
-     - 4,655
+     - 4,855
      - fail: ``LMF_FAULT_OPCODE`` record, because ``MONO_SUB_INDIRECT`` is not implemented
    * - ``top_lwe_keyswitch_1024``
      - 4,962
      - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
    * - ``top_lwe_keyswitch_2048``
-     - 200,000
+     - 73,634
      - fail: the opcode fault comes right after a two-limb ``KEY_LOAD``, and the context stays in KILL
-       with no record until the cycle limit
+       with no record for the 60,000 cycles the test waits
    * - ``top_sequence_fault``
      - 174,487
      - fail: the first case gives its fault record, and after the second the context stays in KILL
