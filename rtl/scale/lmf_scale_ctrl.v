@@ -378,8 +378,8 @@ module lmf_scale_ctrl #(
       assign held_window = base_log_reg[index] * levels_reg[index];
       assign fields_bad = (base_log_reg[index] != imm_reg[index][FIELD_W-1:0])
           || (levels_reg[index] != imm_reg[index][8+:FIELD_W])
-          || (window_bits_reg[index] != ((kind_reg[index] == KIND_DECOMP) ?
-                                          held_window[FIELD_W-1:0] : {FIELD_W{1'b0}}));
+          || ({{FIELD_W{1'b0}}, window_bits_reg[index]} != ((kind_reg[index] == KIND_DECOMP) ?
+                                          held_window : {(2 * FIELD_W) {1'b0}}));
 
       always @(posedge clk) begin
         if (!rst_n) begin
