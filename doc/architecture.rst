@@ -134,6 +134,136 @@ memory manager returns the context's pages a block of 8 per cycle. The completio
 code is written only after every burst of the context has drained, so no late write of a dead job can
 land in a buffer the host has handed on.
 
+Constants and poison
+--------------------
+
+A per-operation constant is applied to every word of a row, so an upset in it would change a whole
+row while every word still matched its own residue. We therefore give every constant a residue
+modulo 127 where it leaves SECDED protection and carry that residue with it to the register that
+feeds the datapath. The expander forms the residues and sends them in the ``QRES``, ``MRES``,
+``CRES`` and ``IRES`` fields of the micro-operation. The scoreboard keeps them in the window entry
+with the rest of the micro-operation and never looks at them.
+
+.. list-table:: Where each residue is formed and checked
+   :header-rows: 1
+
+   * - constant
+     - residue formed from
+     - checked by
+   * - ``Q``
+     - the decoder output of the parameter RAM, in the expander's last stage
+     - the guard of the MAU, NTT and scaling slots
+   * - ``MU``
+     - the decoder output of the parameter RAM (all 64 bits)
+     - the guard of the scaling slots
+   * - ``CNST`` from ``NINV`` or ``R2``
+     - the decoder output of the parameter RAM
+     - the operand check of the multiplier lane, or the prediction of the adder (``SADD``)
+   * - ``CNST`` given by a descriptor or a sequence entry
+     - the decoder output of the descriptor store, in the expander's decode stage, then selected
+       with the value
+     - the same
+   * - ``IMM``
+     - the sum of base and index in the expander's operand stage
+     - the guard of the scaling slots, and the scaling lanes for ``RDIV`` and ``QREM``
+   * - twiddle words
+     - the decoder output of the streamer's slot RAM
+     - the operand checks of the NTT unit's twiddle multipliers
+
+The registers on the path are these:
+
+- in the expander, the decoded descriptor words and their residues, the constant and its residue in
+  the operand stages, the assembled micro-operation and the output FIFO
+- in the scoreboard, the window entry and the issue offer
+- in a unit, the slot registers that hold the constant and the registers between them and the lane
+  ports
+- for twiddles, the streamer's read register, the NTT unit's lane-vector buffers and its row-factor
+  queue
+
+Each unit slot keeps the carried residues next to the constants. A guard forms the residue of every
+held constant register in each cycle and compares it with the carried one. The comparison is
+registered, and a mismatch while the slot is valid marks the operation as a residue failure in the
+cycle after that, so it completes with ``ST_RESIDUE`` and is reissued once. A constant that reaches a
+lane as an operand (``CNST`` in the MAU and in the NTT unit's scaling pass, twiddles, and the scaling
+multiplier) also comes with its carried residue, which the lane's own operand check or adder
+prediction compares. Values that a slot derives during its setup (the MAU's one and minus one, the
+scaling unit's B^l, floor(q/2) and digit offsets) get residues there. floor(q/2) takes its residue
+from the carried residue of q (``(res(q) - 1) * 64 mod 127``, since 64 is the inverse of 2 and q is
+odd), so the register that holds it is covered too.
+
+``QINV`` has no residue. Every Montgomery lane checks that the low half of T + m*q is zero, and that
+fails for any value that does not belong to q. The MAU uses only the high word of ``MU`` (floor(2^32
+/ q)), and its setup rejects every other value through the identity and range checks on one. The
+decomposition base and level count of the scaling unit are copies of ``IMM`` bits, so they are
+compared with the ``IMM`` register, and the window width with their product.
+
+Poison
+~~~~~~
+
+The scratchpad sends a poisoned word with bit 0 of its residue inverted. The inverted residue is
+always one away from the residue of the data modulo 127, so an upset that clears the poison bit
+anywhere between the decoder and the next consumer leaves a word that fails the next residue check:
+the multiplier's operand check, an adder's prediction, the DMA's store check or the scratchpad's write
+recheck. Poisoned words are never checked, so the offset does not change how poison itself is
+handled.
+
+A unit records poison for its completion status at one point: the read in the NTT unit, the lane
+output in the MAU and the scaling unit, and the write buffer in the permutation unit. Up to that
+point a lost poison bit is caught by the offset residue and the operation is reissued. After it the
+operation completes with ``ST_UNCORR``, which ranks above ``ST_RESIDUE``, and its destination is
+never committed, so a poison bit lost there cannot make the result good either.
+
+Limits
+~~~~~~
+
+- ``IMM`` gets its residue after the expander's index arithmetic, so the descriptor word and the
+  base register ahead of it are not covered. The same holds for the gadget word that a sequence
+  entry can select as ``CNST``, which is built from header fields in the expander.
+- The scaling unit's setup registers for the digit offset, 2^(b*l) and B/2 hold their values for one
+  cycle before their residues are formed.
+- ``ADDR``, ``STRIDE``, the permutation exponents and the monomial and sample indices are not
+  covered.
+- An upset that sets the poison bit of a good word faults the context with ``ST_UNCORR`` instead
+  of a reissue.
+
+Verification
+~~~~~~~~~~~~
+
+Upsets are made by the testbench alone. A field of a micro-operation is flipped after the bench has
+formed its residue, which is what an upset anywhere between the expander and the unit delivers, and
+a slot register is flipped in place by a hierarchical assignment while rows stream. Every case
+expects ``ST_RESIDUE`` and is then reissued with ``iss_retry`` and checked against the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``mau``
+     - Q and CNST of the micro-operation, the slot's q, CNST and both carried residues, on ADD, MUL,
+       SMUL and SADD at several bit positions; a poisoned source word whose poison bit is lost at the
+       read port (``ST_RESIDUE``), then read poisoned on the reissue (``ST_UNCORR``, result poisoned)
+   * - ``ntt``
+     - Q and CNST of the micro-operation, the slot's q, N^-1 and both carried residues, forward for
+       q and inverse for N^-1; one twiddle word flipped after the streamer's decoder in two beats
+   * - ``scale``
+     - Q, IMM and MU of the micro-operation; the slot's q, MU, IMM, their carried residues, base,
+       level count and window width; floor(q/2) and the effective multiplier after setup; on
+       ``RDIV``, ``QREM`` and ``DECOMP``
+   * - ``key``
+     - every twiddle word read carries the residue of its data; a bit flipped in the read register
+       leaves a mismatching pair
+   * - ``spm``
+     - every poisoned word read carries the residue of its data with bit 0 inverted
+   * - ``dma``
+     - a store that meets a poisoned word whose poison bit was lost fails with ``ST_RESIDUE`` and
+       issues no burst for the row
+   * - ``cmd``
+     - the residue fields of every dispatched micro-operation, from the test's own reference
+
+The short lists that Icarus runs for ``mau`` and ``scale`` keep one bit position of each target.
+The ``ntt`` short list has none of these cases, so they run in Verilator only.
+
 NTT unit
 --------
 
@@ -212,9 +342,10 @@ Errors
 ^^^^^^
 
 Every read row carries residues from the scratchpad decoder. Every twiddle and scaling multiplier
-and every butterfly checks its residues, and the write port rechecks every row. Twiddle words get
-their residues when they are read from the slot. Poison is carried per word: a butterfly with a
-poisoned input poisons both outputs.
+and every butterfly checks its residues, and the write port rechecks every row. Twiddle words come
+with the residues that the streamer formed at its slot decoder (``tw_rd_res``), and N^-1 with the
+residue carried in ``CRES``. A guard compares each slot's q register with ``QRES`` in every cycle.
+Poison is carried per word: a butterfly with a poisoned input poisons both outputs.
 
 .. list-table:: Completion status
    :header-rows: 1
@@ -321,8 +452,10 @@ evaluation, and products from a schoolbook negacyclic product.
      - 16
      - 1,024 to 4,096 points forward, inverse, round trip and product; a batch of four limbs; a
        queued operation of another degree and prime; kill of a running and a queued operation;
-       forced residue failure and retry; uncorrectable twiddle beat, error fill, write-port
-       recheck failure, poisoned input
+       forced residue failure and retry; single-bit upsets of q, N^-1 and their residues in the
+       micro-operation and in the slot registers, and of a twiddle word after the streamer's
+       decoder, each failing and then retried clean; uncorrectable twiddle beat, error fill,
+       write-port recheck failure, poisoned input
      - Verilator; Icarus runs a short list (one forward, a round trip, a kill, a retry)
    * - ``ntt_large``
      - 16
@@ -1084,8 +1217,9 @@ Reads
 Read data comes back exactly ``SPM_RD_LATENCY`` cycles after acceptance, with ``spm_rsp_valid`` high
 for that one cycle. Each lane carries the corrected data in bits 31 to 0, the residue modulo 127 of
 the corrected data in bits 38 to 32, and the poison bit in bit 39. The poison bit is set for an
-uncorrectable word, whose data and residue are then meaningless. In a cycle without a response the
-port's read data is zero, except in the first cycle of a reset.
+uncorrectable word, whose data is then meaningless. Its residue is that of the data with bit 0
+inverted, which never matches the data (see Constants and poison). In a cycle without a response
+the port's read data is zero, except in the first cycle of a reset.
 
 ``spm_evt_corrected`` is high one cycle after read data leaves the bank, in each cycle in which at
 least one word was corrected, whatever the number of words. Reads by the scrubber count.

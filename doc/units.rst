@@ -148,6 +148,11 @@ Micro-operation fields (``LMF_UOP_*`` macros)
    * - ``STRIDE``
      - 32
      - host byte distance between limbs of a run
+   * - ``QRES``, ``MRES``, ``CRES``, ``IRES``
+     - 7 each
+     - ``Q``, ``MU``, ``CNST`` and ``IMM`` modulo 127, formed by the expander (zero where the field is
+       zero); a unit that holds one of these constants fails the operation with ``ST_RESIDUE`` when
+       the held value no longer matches
 
 Operands of each opcode. Every operand is a run of ``CNT+1`` consecutive handles unless the table says
 one. A page count is ``2^LOGN / (4*LANES)`` pages per limb at the configured lane count (one page at full
@@ -444,6 +449,7 @@ the accepting cycle.
      - spm to unit
      - ``LANES`` x 40
      - corrected data, its residue formed in the decoder's cycle, poison set for an uncorrectable word
+       (whose residue then has bit 0 inverted)
    * - ``spm_wr_err``
      - spm to unit
      - 1
@@ -549,6 +555,10 @@ it, filling the slot if its tag does not match.
      - key to ntt
      - 512
      - corrected beat, two cycles after ``tw_rd_valid``
+   * - ``tw_rd_res``
+     - key to ntt
+     - 16 x 7
+     - with the data, the residue modulo 127 of each word, formed from the decoder output
    * - ``tw_rd_uncorr``
      - key to ntt
      - 1
