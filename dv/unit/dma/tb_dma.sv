@@ -878,7 +878,7 @@ module tb_dma;
     // ---- a store that meets a poisoned word issues no burst for that row
     make_op(5, KIND_STORE, 6, 1, 11, 0, `LMF_ST_UNCORR);
     spm_mem[word_index(5, 1, 700)][39] = 1'b1;
-    spm_mem[word_index(5, 1, 700)][32] ^= 1'b1;
+    spm_mem[word_index(5, 1, 700)][32] = !spm_mem[word_index(5, 1, 700)][32];
     forbid_lo = op_addr[5] + op_stride[5] + 4 * ((700 / LANES) * LANES);
     forbid_hi = forbid_lo + 4 * LANES - 1;
     issue(5);
@@ -890,7 +890,7 @@ module tb_dma;
 
     // ---- the same word with its poison bit lost after the scratchpad read
     make_op(5, KIND_STORE, 6, 1, 11, 0, `LMF_ST_RESIDUE);
-    spm_mem[word_index(5, 1, 700)][32] ^= 1'b1;
+    spm_mem[word_index(5, 1, 700)][32] = !spm_mem[word_index(5, 1, 700)][32];
     forbid_lo = op_addr[5] + op_stride[5] + 4 * ((700 / LANES) * LANES);
     forbid_hi = forbid_lo + 4 * LANES - 1;
     issue(5);
