@@ -27,25 +27,6 @@ if [ ! -s "$rows" ]; then
   exit 1
 fi
 
-# LINE LOOKUP
-# Lines move while the RTL is edited, so a row is found by its old text. Of several matches the one
-# nearest the recorded line is taken, and a row whose text is gone is reported as such.
-locate() {
-  OLD=$3 awk -v recorded="$2" '
-    {
-      code = $0
-      sub(/\/\/.*/, "", code)
-    }
-    index(code, ENVIRON["OLD"]) {
-      distance = NR > recorded ? NR - recorded : recorded - NR
-      if (found == "" || distance < nearest) {
-        found = NR
-        nearest = distance
-      }
-    }
-    END { print found }' "$1"
-}
-
 # ICARUS RUN
 # usage: icarus COPY TEST CASES [LIMIT]. The run stops at the first failure message, and the
 # mutant_watchdog module ends it at LIMIT time units.
@@ -110,7 +91,6 @@ baseline() {
   fi
 }
 
-# A survivor is run again in Verilator with the bound checkers, which Icarus does not run.
 verilator_base() {
   local test=$1 name copy
   name=$(basename "$test")
@@ -127,7 +107,7 @@ verilator_base() {
   grep -qx pass "$copy/verilator.txt"
 }
 
-export -f locate icarus baseline verilator_base
+export -f icarus baseline verilator_base
 cut -f 8 "$rows" | sort -u | xargs -r -P "$jobs" -n 1 bash -c 'baseline "$0"'
 
 # MUTANTS
@@ -141,8 +121,10 @@ mutate() {
     printf '%-5s %-4s %-11s %-7s %s  %s\n' "$1" "$id" "$2" "$name" "$file:${line:-$recorded}" "$3" >> "$results"
   }
 
-  line=$(locate "$file" "$recorded" "$old")
-  if [ -z "$line" ]; then
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv "$copy"
+  if ! line=$(dv/scripts/mutants_apply.sh "$id" "$copy" 2> /dev/null); then
     report FAIL gone "old text not found, the row leaves the table"
     return
   fi
@@ -152,16 +134,6 @@ mutate() {
     return
   fi
 
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl dv "$copy"
-  OLD=$old NEW=$new awk -v n="$line" '
-    NR == n {
-      at = index($0, ENVIRON["OLD"])
-      $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
-    }
-    { print }' "$file" > "$copy/$file"
-
   seconds=$SECONDS
   icarus "$copy" "$test" "$PWD/$root/base/$name/cases" "$limit"
   status=$?
@@ -170,10 +142,6 @@ mutate() {
   case $status in
     1)
       report pass killed "$seconds s, ${evidence:-no PASS line}"
-      return
-      ;;
-    3)
-      report FAIL no-build "the row leaves the table, $log"
       return
       ;;
     4)
@@ -186,40 +154,45 @@ mutate() {
       ;;
   esac
 
-  case $note in
-    waived:*)
-      report pass waived "${note#waived: }"
-      return
-      ;;
-    equivalent:*)
-      if dv/formal/mutants/prove.sh "$id" > "$copy/prove.log" 2>&1; then
-        report pass equivalent "proved by dv/formal/mutants/prove.sh $id"
-      else
-        report FAIL survived "the equivalence proof fails, $copy/prove.log"
-      fi
-      return
-      ;;
-  esac
-
-  if [ -f "$test/sva.f" ]; then
-    if ! verilator_base "$test"; then
-      report FAIL not-judged "test fails unmutated in Verilator, $root/base/$name/build/verilator/$name/run.log"
-      return
-    fi
-    log=$copy/build/verilator/$name/run.log
-    if ! (cd "$copy" && TEST_TIMEOUT=$MUTANT_TIMEOUT dv/scripts/run_test.sh "$test" verilator build) > /dev/null 2>&1; then
-      if grep -q "^FAIL: $name build" "$log"; then
-        report FAIL no-build "Verilator, the row leaves the table, $log"
-      elif grep -q "^FAIL: $name exit=124" "$log"; then
-        report FAIL not-judged "wall-clock limit of $MUTANT_TIMEOUT s in Verilator, $log"
-      else
-        evidence=$(grep -m 1 -E "$failure" "$log" | cut -c 1-90)
-        report pass killed "Verilator, ${evidence:-no PASS line}"
-      fi
+  if [ $status -eq 0 ]; then
+    case $note in
+      waived:*)
+        report pass waived "${note#waived: }"
+        return
+        ;;
+      equivalent:*)
+        if JOBS=1 dv/formal/mutants/prove.sh "$id" > "$copy/prove.log" 2>&1; then
+          report pass equivalent "proved by dv/formal/mutants/prove.sh $id"
+        else
+          report FAIL survived "the equivalence proof fails, $copy/prove.log"
+        fi
+        return
+        ;;
+    esac
+    if [ ! -f "$test/sva.f" ]; then
+      report FAIL survived "the test passes with the mutant"
       return
     fi
   fi
-  report FAIL survived "the test passes with the mutant"
+
+  # A survivor is run again in Verilator with the bound checkers. So is a mutant that Icarus cannot
+  # elaborate, such as one with an index out of range, which Verilator only warns about.
+  if ! verilator_base "$test"; then
+    report FAIL not-judged "test fails unmutated in Verilator, $root/base/$name/build/verilator/$name/run.log"
+    return
+  fi
+  log=$copy/build/verilator/$name/run.log
+  seconds=$SECONDS
+  if (cd "$copy" && TEST_TIMEOUT=$MUTANT_TIMEOUT dv/scripts/run_test.sh "$test" verilator build) > /dev/null 2>&1; then
+    report FAIL survived "the test passes with the mutant in Verilator"
+  elif grep -q "^FAIL: $name build" "$log"; then
+    report FAIL no-build "the row leaves the table, $log"
+  elif grep -q "^FAIL: $name exit=124" "$log"; then
+    report FAIL not-judged "wall-clock limit of $MUTANT_TIMEOUT s in Verilator, $log"
+  else
+    evidence=$(grep -m 1 -E "$failure" "$log" | cut -c 1-90)
+    report pass killed "Verilator $((SECONDS - seconds)) s, ${evidence:-no PASS line}"
+  fi
 }
 export -f mutate
 
