@@ -27,7 +27,7 @@ SYNTH_UNITS := \
 	lmf_bfly_r4:rtl/common/lmf_bfly_r4.v \
 	lmf_spm_slice:rtl/spm/lmf_spm_slice.v
 
-.PHONY: help test lint elab model synth-unit mutants clean
+.PHONY: help test lint elab model synth-unit mutants mutants-proof clean
 
 help:
 	@echo "make test         unit and top-level tests in Verilator and Icarus"
@@ -35,7 +35,8 @@ help:
 	@echo "make elab         Yosys elaboration, no latch, loop, undriven or multiply driven net"
 	@echo "make model        Murphi protocol models (not in CI)"
 	@echo "make synth-unit   ASAP7 slow-corner synthesis and timing of the critical units"
-	@echo "make mutants      one-line RTL faults from dv/mutants.tsv against their unit tests (not in CI)"
+	@echo "make mutants      one-line RTL faults from dv/mutants.tsv against their unit tests"
+	@echo "make mutants-proof  equivalence proofs of the mutants that no test can kill"
 	@echo "make clean        remove build/"
 	@echo "JOBS=n sets the parallel job count (default $(JOBS))."
 
@@ -57,7 +58,10 @@ synth-unit:
 	@printf '%s\n' $(SYNTH_UNITS) | xargs -P $(JOBS) -n 1 syn/synth_unit.sh build/synth-unit
 
 mutants:
-	JOBS=$(JOBS) dv/scripts/mutants_run.sh
+	@JOBS=$(JOBS) dv/scripts/mutants_run.sh
+
+mutants-proof:
+	@JOBS=$(JOBS) dv/formal/mutants/prove.sh
 
 clean:
 	rm -rf build
