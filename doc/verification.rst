@@ -342,20 +342,22 @@ that copy. The product is never changed and carries no switch for it. The mutant
    * - test
      - the unit test directory that must kill the mutant
    * - note
-     - the last result, or ``waived:`` followed by the reason a survivor is accepted
+     - the last result, ``equivalent:`` for a survivor proved equivalent, or ``waived:`` followed by
+       the reason a survivor is accepted
 
 Drawing
 ~~~~~~~
 
-``dv/scripts/mutants_draw.sh COUNT`` appends COUNT rows and never rewrites a row. Candidate lines are
+``dv/scripts/mutants_draw.sh COUNT [CLASS]`` appends COUNT rows and never rewrites a row. Candidate lines are
 taken from every ``rtl/<unit>/*.v`` file, including ``rtl/common/`` but not its macro models. Blank
 lines, comments, declarations, ``begin``/``end`` scaffolding, loop headers, reset branches and code
 under ``ifdef`` (fault injection) are left out, as is every line that no operator can change. A line
 is counted as control logic when it names state, a handshake, a counter or pointer, a credit, an
 arbiter grant, a kill or an error, and as datapath otherwise. Half of the rows are drawn from each
 class with ``shuf`` on a random stream keyed by ``MUTANT_SEED`` (default ``lomami-fhe``), the class
-and the first new row number, so the same table always gives the same draw. Lines already in the
-table are not drawn again.
+and the first new row number, so the same table always gives the same draw. A line already in the
+table, by its number or by its old text, is not drawn again. A removed row is replaced by a draw of
+its own class (``mutants_draw.sh 1 datapath``), which keeps the two halves even.
 
 Each line gets one fault from a fixed list. The operators that apply to the line are taken in the
 order below, and the row number picks one of them.
@@ -389,128 +391,170 @@ given its own test (``fifo``, ``modadd`` for both modular adders, ``ram`` for bo
 Running
 ~~~~~~~
 
-``make mutants`` runs ``dv/scripts/mutants_run.sh`` on every row, ``JOBS`` at a time, in Verilator
-only. Ids given on the command line restrict the run. Every named test first runs on an unmutated
-copy under ``build/mutants/base/``, and a mutant is judged only against a test that passes there.
-For each row the script checks that the old code is still at the recorded line, applies the change
-and runs ``dv/scripts/run_test.sh`` in the copy with a wall-clock limit of ``MUTANT_TIMEOUT`` seconds
-(default 600). It prints one line per mutant and the tally ``N killed, N survived, N not run``.
+``make mutants`` runs ``dv/scripts/mutants_run.sh`` on every row, ``JOBS`` at a time, and ``.ci/run``
+runs it after ``elab``. Ids given on the command line restrict the run.
+
+A row is found in its file by its old text, because other work moves lines while the table stays
+fixed. Text in comments is ignored, and of several matches the one nearest the recorded line is
+taken. ``dv/scripts/mutants_apply.sh`` writes the changed file into a copy of ``rtl/`` and ``dv/``
+under ``build/mutants/<id>/``. Only a row whose old text is no longer in its file is reported as
+gone.
+
+The tests run in Icarus, whose compile step takes seconds. In our runs a Verilator build of the
+NTT test took 12.5 minutes, while the whole Icarus run of that test at 16 lanes took about two
+minutes on a lightly loaded host.
+
+- Every test named by a row first runs on an unmutated copy under ``build/mutants/base/``. A mutant
+  is judged only against a test that passes there, otherwise a failure would count as a kill. The
+  test's ``prep.py`` runs once, and its mutants read the same cases.
+- The module ``mutant_watchdog`` (``dv/bfm/mutant_watchdog.sv``) is compiled as a second top module.
+  It reports the simulation time at which the unmutated run ended, and ends a mutant's run with a
+  ``FAIL`` message at twice that time plus 1,000 cycles. A hung mutant is therefore failed by its
+  test. The testbenches' own cycle watchdogs are set far above a normal run and would take many
+  minutes to expire in Icarus.
+- A run is stopped at its first failure message (``FAIL``, ``ERROR``, ``FATAL``, a Verilator
+  ``%Error`` or a failed assertion).
+- A mutant that survives in Icarus and has no ``equivalent:`` or ``waived:`` note is run again with
+  ``dv/scripts/run_test.sh`` in Verilator when its test has an ``sva.f``, because the bound checkers
+  run only there.
+- ``MUTANT_TIMEOUT`` (default 900 s) is a wall-clock limit that only guards against a stuck
+  simulator. Reaching it is not a kill.
+
+Each row prints one line that begins with ``pass`` or ``FAIL``, as the other CI targets do. The run
+ends with a tally of the results below and fails when a row line is ``FAIL``, when more than two rows
+of the table are waived, or when a selected row reports nothing.
 
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Meaning
+     - Line
    * - killed
-     - the test failed by a check, an assertion or its cycle watchdog
+     - a check, an assertion or the watchdog failed the test
+     - pass
+   * - equivalent
+     - the test passes, and the row's proof in ``dv/formal/mutants/`` holds
+     - pass
+   * - waived
+     - the test passes, and the note gives the reason after ``waived:``
+     - pass
    * - survived
-     - the test passed
-   * - not run
-     - the mutant did not build, hit the wall-clock limit, its line is gone, or the test fails
-       without it
+     - the test passes in Icarus, and in Verilator where the test has bound checkers
+     - FAIL
+   * - not-judged
+     - the test fails unmutated, the simulator crashed or the wall-clock limit was reached
+     - FAIL
+   * - no-build
+     - the mutant does not compile, and the row leaves the table
+     - FAIL
+   * - gone
+     - the old text is no longer in the file, and the row leaves the table
+     - FAIL
 
-A build error or a wall-clock time-out says nothing about the test, so neither counts as a kill. The
-script fails when a survivor is not waived, when more than two are waived, or when a mutant was not
-run. A row whose mutant does not build, or whose line is gone, is removed from the table. A
-replacement comes from a later draw. A unit's rows join CI in the landing where its own tests first
-pass. Mutants are not yet part of ``.ci/run``.
+A replacement for a removed row comes from a later draw. A unit's rows join CI in the landing where
+its own tests first pass.
 
-First run
-~~~~~~~~~
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
 
-We drew 30 rows (m01 to m15 control, m16 to m30 datapath) and ran them with ``JOBS=8`` on the
-uncommitted working tree. Row m21 (``lmf_ram_sp``, inversion of a macro width inside a constant
-function) did not build and was removed, which leaves 29 rows. Every named test passed on its
-unmutated copy.
+A survivor that no test can kill is proved equivalent, and its note starts with ``equivalent:``.
+``make mutants-proof`` runs ``dv/formal/mutants/prove.sh``, which places the RTL as it is under
+``gold/`` and the mutated copy under ``gate/`` and runs the row's proof, ``<id>.eqy`` or
+``<id>.sby``. The runner calls the same script for each such row, so a proof that stops holding fails
+``make mutants`` too.
+
+- m10 and m11 are proved with eqy. Registers match by name in both copies, so every partition is
+  combinational and depth 1 suffices. The SAT strategy is tried first with a 20 s limit, and a
+  partition it does not finish goes to SymbiYosys with bitwuzla. For m10 the nets ``start_slot`` and
+  ``start_valid`` are excluded from matching. The mutant changes ``start_slot`` only while
+  ``start_valid`` is low, and a partition that took both as free inputs would lose that relation.
+- m01 changes a reset value, so ``issued_reg`` never matches between the copies, and eqy cannot
+  relate them. It is proved with a SymbiYosys miter built by ``miter -equiv``, as mcy builds its
+  equivalence checks, and the ``abc pdr`` engine, which finds the inductive invariant itself. Both copies start
+  from one all-zero state, and reset is a free input from then on. The slot RAMs are removed with
+  ``expose -evert``, so their inputs are compared as outputs and their read data is one free input
+  shared by both copies, which covers any RAM content.
+- The m01 miter compares ``fill_slot``, ``fill_addr``, ``fill_beats`` and ``fill_offset`` only while
+  ``fill_valid`` is asserted (``key_twid_view.sv``), because ``lmf_key_top`` reads them only in a
+  ``fill_fire`` cycle. The mutant does change ``fill_offset`` while no fill is requested. A first run
+  that compared it unmasked failed at step 1 on that output.
+
+Results
+~~~~~~~
+
+The table holds 30 rows, 15 control and 15 datapath. Row m21 (``lmf_ram_sp``) had been removed
+because it did not build, and m31 (``lmf_ctx_queue``, datapath) was drawn with
+``mutants_draw.sh 1 datapath`` to replace it. The table was committed before m31 ran. We then ran
+``make mutants`` with ``JOBS=2`` on this branch and ``make mutants-proof`` on its own.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Control
-     - Datapath
+     - Rows
      - Killed
+     - Equivalent
      - Survived
-     - Not run
    * - mmu
-     - 3
-     - 3
+     - 6
      - 4
-     - 2 (one waived)
-     - 0
+     - 1 (m11)
+     - 1 (m19)
    * - perm
-     - 3
-     - 1
-     - 2
+     - 4
+     - 4
      - 0
-     - 2
+     - 0
+   * - ctx
+     - 4
+     - 4
+     - 0
+     - 0
    * - ntt
      - 3
-     - 0
-     - 0
-     - 0
-     - 3
-   * - ctx
      - 2
-     - 1
-     - 2
-     - 1
+     - 1 (m10)
      - 0
    * - key
-     - 1
-     - 1
-     - 1
-     - 1
-     - 0
-   * - dma
-     - 1
-     - 1
      - 2
+     - 1
+     - 1 (m01)
+     - 0
+   * - dma, modadd
+     - 2 each
+     - 4
      - 0
      - 0
-   * - modadd
-     - 0
-     - 2
-     - 2
-     - 0
-     - 0
-   * - sb, fifo
+   * - sb, fifo, host, spm, bfly, modmul, secded
      - 1 each
-     - 0
-     - 2
-     - 0
-     - 0
-   * - host, spm, bfly, modmul, secded
-     - 0
-     - 1 each
-     - 5
+     - 7
      - 0
      - 0
    * - Total
-     - 15
-     - 14
-     - 20
-     - 4
-     - 5
+     - 30
+     - 26
+     - 3
+     - 1
 
-Five of the kills came from bound checker assertions and the rest from the testbenches' own checks.
-The survivors are:
+No row is waived. The rows that had never run (m04 and m09 in ``lmf_perm_gen``, m10, m12 and m15 in
+the NTT unit) were found by their text, m04 and m09 one line above the recorded line. Notes on the
+results:
 
-- m01 (``lmf_key_twid``, reset value of ``issued_reg``). ``start_fill`` clears the counter before any
-  read, so the mutant is probably equivalent. It has not been proved with eqy.
-- m05 (``lmf_ctx_queue``, reset value of ``consumed_reg``). The ctx test resets or clears every ring
-  before it reads the consumed index. A directed check of that index straight after reset would kill
-  it.
-- m11 (``lmf_mmu_rsv``, width of the zero padding in the version count). It is waived as equivalent,
-  because the wider operand is truncated back to ``VCOUNT_W`` bits where the sum is the same.
-- m19 (``lmf_mmu_top``, ``flt_ctx`` inverted). The mmu test does not check the fault context output.
+- Five kills come from the mutant watchdog, because the test hung (m06, m09, m12, m15, m30).
+- The five rows that the bound checkers had killed in Verilator (m02, m03, m06, m07, m25) are also
+  killed in Icarus, by the testbench checks, the memory model's protocol check or the watchdog.
+- m20 (an out-of-range write port index in ``lmf_spm_top``) cannot be elaborated by Icarus and is
+  killed in Verilator, where the read data check of port 4 fails at cycle 90.
+- m05 is killed by a new case in the ctx test. After a reset, context 2 runs a job on rings left at
+  their reset size, so no ``RING_SIZE`` write clears the consumed index, and its completion record
+  reports index 7 instead of 8.
+- m19 (``flt_ctx`` inverted in ``lmf_mmu_top``) survives, because the mmu test does not check the
+  fault context output yet. ``make mutants`` fails on this row until it does.
 
-Rows m04 and m09 were not run because an uncommitted change to ``lmf_perm_gen.v`` moved their lines
-during the run. They must be run again on the landed RTL, and they leave the table only if the line
-is really gone. Rows m10, m12 and m15 (NTT) were not run because the run was stopped while their
-Verilator builds were still compiling.
-
-The unmutated runs took 14.5 minutes and 24 mutants reached a verdict in the next 19 minutes, on a host
-shared with other builds at a load of 20 to 45. Every mutant is a full Verilator build of its unit test, and
-the NTT build alone takes more than 15 minutes under that load. At this cost, the full set does not
-fit into the half-hour CI budget alongside the other targets.
+The run took 29.5 minutes and 26 minutes of CPU time, on a host shared with other builds at a load of
+14 to 20 on 8 cores. The unmutated runs took the first 11 minutes. Within the rows, each of the three
+proofs took 3 to 4 minutes, and the Verilator runs of m19 and m20, each after a build of its
+unmutated test, took about 6 minutes at the end. That is well above the few minutes we aim at for a
+CI target. ``make mutants-proof`` with ``JOBS=2`` took 5 minutes at a load of 16 to 19: m01 81 s,
+m10 68 s and m11 105 s.
