@@ -65,10 +65,14 @@ endfunction
 
 reg upset_forced;  // a procedural force may not take an automatic variable
 
-// The bound checker stops comparing until the pipeline has run clean again.
+// The bound checker stops comparing until the pipeline has run clean again. A build that binds no
+// lane checkers defines LMF_UPSET_NO_CHECKERS, because Verilator resolves these names even in a
+// generate loop of no iterations.
 task automatic upset_note;
 `ifdef LMF_SVA
+`ifndef LMF_UPSET_NO_CHECKERS
   `UPSET_TARGET.u_lmf_modmul_lane_chk.upsets = `UPSET_TARGET.u_lmf_modmul_lane_chk.upsets + 1;
+`endif
 `endif
 endtask
 

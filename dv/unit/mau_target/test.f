@@ -2,6 +2,8 @@
 -fno-inline
 +incdir+rtl/include
 +incdir+dv/upset
+// This build binds no lane checkers, so the bench's upset tasks must not name them.
++define+LMF_UPSET_NO_CHECKERS
 rtl/common/lmf_res127.v
 rtl/common/lmf_fifo.v
 rtl/common/lmf_modmul_lane.v
