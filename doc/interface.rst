@@ -165,7 +165,10 @@ Every other output is zero during reset.
      - 2048
      - scratchpad pages of 4 rows, a power of two
 
-Reduced values are used only for layout runs. At full size a page is 4 KB and the scratchpad is 8 MB.
+Reduced values are used for layout runs and in simulation. At full size a page is 4 KB and the scratchpad
+is 8 MB. The smallest lane count is 16, because the DMA unit moves a scratchpad row as whole 64-byte
+beats (``LANES/16`` beats per row). ``PAGES`` must be a multiple of 8, because free pages are kept in
+eight interleaved lists and page lists are built of 8-page blocks.
 
 AXI masters
 ~~~~~~~~~~~
