@@ -68,8 +68,9 @@ Testbench
 
 ``dv/top/common/lmf_top_harness.sv`` holds ``lmf_top`` with its ``LANES`` and ``PAGES`` parameters,
 the AXI4-Lite host model, the data memory model, the key store model, the bus monitors, a cycle
-watchdog and the script interpreter. A test's top module instantiates the harness with its sizes and
-calls ``run``. Every bus model shares ``rst_n`` with the block. The checker ``lmf_top_chk`` is bound
+watchdog and the script interpreter. The harness is itself the top module. It is built once for each
+pair of sizes, and the test is chosen when the simulation starts, by ``+test=NAME`` and
+``+casedir=DIR``. Every bus model shares ``rst_n`` with the block. The checker ``lmf_top_chk`` is bound
 to ``lmf_top`` under Verilator.
 
 .. list-table:: Host address map
@@ -101,6 +102,9 @@ decimal.
 
    * - command
      - action
+   * - ``size LANES PAGES``
+     - the sizes the case was written for, first in every script. A build of other sizes fails the
+       test.
    * - ``load data|key FILE``
      - ``$readmemh`` into a memory model, used for the initial images and for rewrites between jobs
    * - ``seqstore FILE``
@@ -158,11 +162,17 @@ The targets are stated from the dispatch of the micro-operation, which is not vi
 We measure from the cycle in which a doorbell write takes effect to the address handshake of the job's
 completion record, and subtract the same time for a job that differs only by the operation measured:
 
-- the limb is loaded by a first doorbell, and the bench waits until the data memory has been quiet for
-  200 cycles, so the limb is resident;
+- the job's limbs are loaded after a first doorbell, and the bench waits until the data memory has
+  been quiet for 200 cycles, so the limbs are resident;
 - a second doorbell rings for the operations and JOB_END;
 - memory latencies are fixed (data 200 cycles, key 400 cycles), so descriptor fetch, expansion,
   JOB_END and the record write cancel out.
+
+Each measured job guards the input limbs, and a read burst of them between the second doorbell and the
+record fails the test. A measurement that is missing, zero or negative also fails it. The checked job
+(load, operation, store, compare with the model) runs before the measured jobs. After the first
+doorbell after reset the data memory stays quiet for far longer than 200 cycles before the limb load
+starts, and when a measured job came first, its load fell into the measured interval.
 
 The cold NTT figure is the job with one transform less the job with none, with ``TW_INVAL`` written
 first. The prefetched figure is the job with two dependent in-place transforms less the job with one,
@@ -170,11 +180,42 @@ so the second transform finds its table in a slot. The product figure is the job
 less the job with none. Each figure still contains one expansion (at least 8 cycles) that the targets
 do not count, so the measurement is conservative. The figures are printed as ``figure`` lines.
 
+.. list-table:: Figures at 256 lanes (``make top-target``)
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - limit
+   * - ``ntt_65536_cold``
+     - 4,692 cycles
+     - 4,800
+   * - ``ntt_65536_prefetched``
+     - 4,719 cycles
+     - 4,800
+   * - ``mul_65536``
+     - 296 cycles
+     - 284
+
+The product misses its target by 12 cycles. The figure contains the expansion and issue of the
+``MUL`` descriptor, which the unit-level figure of ``dv/unit/mau_target`` (from issue to completion)
+does not. A 16-lane copy of the test at 4,096 points, which also has 256 rows, gave the same 296
+cycles.
+
 Tests
 -----
 
-Top-level tests run at 16 lanes, apart from the two target tests at 256 lanes. Each test directory
-follows the common test convention.
+Top-level tests run at 16 lanes, apart from the two target tests at 256 lanes. A top-level test is a
+directory ``dv/top/<name>/`` with two files:
+
+- ``prep.py`` writes the case directory (script, memory images, expected images) with the reference
+  model;
+- ``args`` holds the plusargs of the run, among them ``+lanes`` and ``+pages``, which pick the build
+  (16 and 256 when absent), and ``+max_cycles`` for the watchdog.
+
+An optional ``sims`` file names the simulators (both by default). A test that holds a file named
+``full_size`` is left out of ``make test`` and runs under ``make top-target``. A test written as a
+wrapper module with its own ``test.f`` is converted by deleting the wrapper, ``test.f`` and ``sva.f``,
+and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +231,7 @@ follows the common test convention.
        reset value of every register of every context, field widths and masks, ignored writes to
        read-only and unused addresses, ring size limits, the directory field mask, sequence store
        words
-     - Verilator
+     - Verilator, Icarus
    * - ``top_ext_product_1024``
      - 16, 512
      - one job: LOAD of an RLWE ciphertext, EXT_PRODUCT through the shipped microcode with l = 3 and
@@ -226,7 +267,7 @@ follows the common test convention.
        first cycle after reset, reset values, a job right after reset, no write of the interrupted
        job after reset; halt of an idle context, halt with a job running and one queued,
        ``HALTED``, ``STATUS.IDLE``, no burst while halted, resume
-     - Verilator
+     - Verilator, Icarus
    * - ``top_addr_window``
      - 16, 256
      - STOREs below the write window, ending one beat past it, far outside it and with a bad stride,
@@ -253,8 +294,11 @@ follows the common test convention.
 Status
 ------
 
-Every 16-lane test passes in Verilator against the integrated ``lmf_top``. A build takes five to ten
-minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
+Every 16-lane test passes in Verilator against the integrated ``lmf_top`` with the shared builds, and
+``top_regs`` and ``top_reset`` also pass in Icarus. The cycle counts are those of the Verilator runs.
+In the 256-lane build for ``make top-target``, Verilator took 293 s and 2.3 GB to write 426 MB of C++,
+and compiling that at ``-O1`` took most of an hour on the shared host. The two simulations then took
+195 s and 256 s.
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +308,7 @@ minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
      - result
    * - ``top_regs``
      - 10,817
-     - pass
+     - pass, Icarus pass
    * - ``top_ext_product_1024``
      - 15,156
      - pass
@@ -282,21 +326,24 @@ minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds.
      - pass
    * - ``top_reset``
      - 20,882
-     - pass
+     - pass, Icarus pass
    * - ``top_addr_window``
      - 7,556
      - pass
    * - ``top_abort``
      - 12,110
      - pass
-   * - ``top_target_ntt``, ``top_target_mul``
-     - 
-     - not yet run to completion, see below
+   * - ``top_target_ntt``
+     - 51,696
+     - pass at 256 lanes
+   * - ``top_target_mul``
+     - 39,892
+     - correct result, 296 cycles against the 284-cycle target
 
-Icarus runs the whole block at about 20 cycles a second, so every top-level test names Verilator only
-in its ``sims`` file. The script interpreter and the record and image checks were also brought up in
-Icarus against a port stub. The checker was brought up against a stub that issues random legal
-traffic with reset in mid-traffic, and it fired on an ID out of range and on a misplaced ``WLAST``.
+Icarus runs the 16-lane block at about 40 cycles a second (``top_regs`` in 256 s, ``top_reset`` in
+626 s), so the other top-level tests name Verilator only in their ``sims`` file. The checker was
+brought up against a stub that issues random legal traffic with reset in mid-traffic, and it fired on
+an ID out of range and on a misplaced ``WLAST``.
 
 The following top-level tests have not landed:
 
@@ -315,6 +362,69 @@ The following top-level tests have not landed:
 - error responses on data, key and ring bursts, the watchdog, and a full completion ring;
 - every procedure command other than ``EXT_PRODUCT``, whose microcode has not been written;
 - ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` at the top level.
+
+Test runs
+---------
+
+``make test`` runs ``dv/scripts/run_all.sh``. It lists every test directory of ``dv/unit`` and
+``dv/top`` with its simulators, runs the list ``JOBS`` at a time through ``dv/scripts/run_test.sh``
+and then the model self-check. It prints one line per test and simulator (``pass``, ``FAIL`` or
+``KNOWN`` with the log) and ends with ``N passed, N failed, N skipped``, the line that ``.ci/run``
+reads. A test whose preparation or build fails is reported as failed. A test named in
+``dv/known_failing.txt`` is reported as ``KNOWN`` and does not fail the run, so a test leaves that list
+as soon as it passes.
+
+A unit test is built from its own ``test.f`` and ``sva.f``. The top-level tests share one build of the
+harness for each simulator and pair of sizes, in ``build/test/<sim>/lmf_top_<LANES>x<PAGES>/``. The
+first test that needs a build makes it while the others wait on its lock, and a failed build fails
+every test that uses it. The runner puts those first tests and the Icarus top-level tests at the head
+of the list and the other top-level tests at its end.
+
+Verilator runs with ``--binary --timing --assert -O2 -DLMF_SVA`` and one build job per test. The C++
+is compiled at ``-O0``, which ``CXX_OPT`` overrides. We chose the level from the following runs, each
+with one build job on the shared 8-core host while other builds were running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - ``-O0``
+     - ``-O1``
+     - ``-Os``
+   * - 16-lane harness, build and ``top_regs``
+     - 165 s
+     - 435 s
+     -
+   * - ``top_twiddle_rewrite`` on that build
+     - 42 s
+     - 7 s
+     -
+   * - ``top_reset`` on that build
+     - 36 s
+     - 9 s
+     -
+   * - ``ctx`` unit test, build and run
+     - 50 s
+     - 111 s
+     - 79 s
+   * - ``mmu`` unit test, build and run
+     - 44 s
+     -
+     - 84 s
+   * - one 1.5 MB file of the harness model
+     - 4.2 s
+     - 6.6 s
+     - 23.2 s
+
+The nine 16-lane top-level tests run for about 270 s in all at ``-O0``. At ``-O1`` they would run
+about five times faster, which does not pay for the extra 270 s of each of the two builds. The unit
+simulations take under a second in Verilator. ``make top-target`` builds at ``-O1``, because its
+256-lane simulations run for minutes, and splits the model into 16 compiler units.
+
+Lint of ``lmf_top`` at full size takes 322 s, the NTT unit 47 s and every other build a few seconds,
+so lint starts with ``lmf_top`` and the rest run beside it. Linting the unit file lists at 16 lanes
+would not shorten the run on two cores, and slang rejects ``lmf_dma_store`` at 16 lanes (a shift by
+the whole width of its stage register), so the units are linted at full size.
 
 Mutation testing
 ----------------
