@@ -26,14 +26,16 @@ SYNTH_UNITS := \
 	lmf_modmul_lane:rtl/common/lmf_modmul_lane.v \
 	lmf_bfly_r4:rtl/common/lmf_bfly_r4.v \
 	lmf_spm_slice:rtl/spm/lmf_spm_slice.v
+TOP_UNITS := host ctx cmd sb mmu spm dma key mau ntt perm scale rel
 
-.PHONY: help test lint elab model synth-unit mutants clean
+.PHONY: help test lint elab model synth synth-unit mutants clean
 
 help:
 	@echo "make test         unit and top-level tests in Verilator and Icarus"
 	@echo "make lint         Verilator -Wall and slang on every shipped build"
 	@echo "make elab         Yosys elaboration, no latch, loop, undriven or multiply driven net"
 	@echo "make model        Murphi protocol models (not in CI)"
+	@echo "make synth        ASAP7 slow-corner synthesis of the full-size design, timed unit by unit"
 	@echo "make synth-unit   ASAP7 slow-corner synthesis and timing of the critical units"
 	@echo "make mutants      one-line RTL faults from dv/mutants.tsv against their unit tests (not in CI)"
 	@echo "make clean        remove build/"
@@ -52,6 +54,9 @@ elab:
 
 model:
 	dv/murphi/run.sh
+
+synth:
+	UNITS="$(TOP_UNITS)" syn/synth_unit.sh build/synth lmf_top:rtl/lmf.f
 
 synth-unit:
 	@printf '%s\n' $(SYNTH_UNITS) | xargs -P $(JOBS) -n 1 syn/synth_unit.sh build/synth-unit

@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 set -u
-top=${2%%:*}
-sources=${2#*:}
+IFS=: read -r top sources params <<< "$2"
 OUT=$1/$top
 mkdir -p "$OUT"
 start=$SECONDS
@@ -26,20 +25,35 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
 done
 MACRO_LIBS=$(echo "$libs"/fakeram*.lib "$libs"/fakeregfile*.lib)
 
+# A unit list keeps the hierarchy, and every unit and the top glue are timed on their own.
 case $sources in
   *.f) SOURCES="-f $sources" ;;
   *) SOURCES="-y $(dirname "$sources") -y rtl/common $sources" ;;
 esac
+for param in ${params//,/ }; do
+  SOURCES="-G$param $SOURCES"
+done
+TOPS=$top
+if [ -n "${UNITS:-}" ]; then
+  SOURCES="--keep-hierarchy --disable-instance-caching=false $SOURCES"
+  TOPS="$(printf 'lmf_%s_top ' $UNITS)${top}_glue"
+  export UNITS
+fi
 SDC=syn/unit.sdc
-export TOP=$top SOURCES OUT SDC CELL_LIBS MACRO_LIBS
+rm -f "$OUT"/*.v
+export TOP=$top TOPS SOURCES OUT SDC CELL_LIBS MACRO_LIBS
 
 yosys -q -l "$OUT/yosys.log" -c syn/synth_unit.tcl > /dev/null 2>&1 || fail "synthesis, $OUT/yosys.log"
 sta -no_init -no_splash -exit syn/sta_unit.tcl > "$OUT/sta.log" 2>&1 || fail "timing, $OUT/sta.log"
-summary=$(grep '^slack ' "$OUT/sta.log") || fail "timing, $OUT/sta.log"
+summary=$(grep ' slack ' "$OUT/sta.log") || fail "timing, $OUT/sta.log"
+[ $(wc -l <<< "$summary") -eq $(wc -w <<< "$TOPS") ] || fail "timing, $OUT/sta.log"
 
-status=pass
-case $summary in
-  "slack -"*) status=FAIL ;;
-esac
-printf '%-5s %-18s %s  %d s\n' $status "$top" "$summary" $((SECONDS - start))
-[ $status = pass ]
+failed=0
+while read -r name summary; do
+  status=pass
+  case $summary in
+    "slack -"*) status=FAIL failed=1 ;;
+  esac
+  printf '%-5s %-18s %s  %d s\n' $status "$name" "$summary" $((SECONDS - start))
+done <<< "$summary"
+[ $failed = 0 ]
