@@ -287,7 +287,6 @@ module lmf_ctx_state (
     kill_new = kill_hit && !killed_reg && (state_next != S_FAULTED);
     if (kill_new && (state_next != S_REL) && (state_next != S_REC)) begin
       state_next = S_DEAD;
-      state_enq  = 1'b0;
     end
     enter_dead = (state_next == S_DEAD) && (state_reg != S_DEAD);
   end
@@ -450,7 +449,9 @@ module lmf_ctx_state (
       (state_reg != S_REL) && (state_reg != S_REC) && (state_reg != S_DEAD) &&
       (state_reg != S_FREC)));
   assign config_ok = (state_reg == S_FAULTED) || ((state_reg == S_IDLE) && alive && ring_quiet);
-  assign enq = state_enq;
+  // The enqueue is raised in S_CHECK only, where a new kill always wins. Its kill term is taken
+  // straight from the kill input so that the dispatch event never reaches the admission queue.
+  assign enq = state_enq && !(kill_hit && !killed_reg);
   assign ack_ok = in_dead && !rel_dead_reg && !rel_sent_reg && !desc_busy;
 
   assign fault_code = fault_code_reg;
