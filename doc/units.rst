@@ -678,7 +678,8 @@ Descriptors and parameters (``lmf_ctx_top`` to ``lmf_cmd_top``)
    * - ``cmd_ctx_idle``
      - cmd to ctx
      - ``CTXS``
-     - bit c is high while context c's sequencer holds no command
+     - bit c is high while context c's sequencer holds no command. The context manager registers it
+       on entry and keeps a context from dispatching for two cycles after its command leaves.
    * - ``prm_wr_valid``
      - ctx to cmd
      - 1

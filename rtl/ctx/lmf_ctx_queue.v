@@ -121,6 +121,7 @@ module lmf_ctx_queue (
   reg [CTXS-1:0] error_reg;  // an error beat was seen in the fetch in flight
   reg [CTXS-1:0] desc_busy_reg;
   reg [CTXS-1:0] hold_reg;
+  reg [CTXS-1:0] hold_late_reg;
   reg [1:0] class_reg[0:ENTRIES-1];
 
   wire [INDEX_W-1:0] ring_mask[0:CTXS-1];
@@ -143,7 +144,9 @@ module lmf_ctx_queue (
   endgenerate
 
   assign fetch_busy = busy_reg;
-  assign desc_busy  = desc_busy_reg;
+  // The idle bit of the expander arrives through a register, so a context stays busy for two cycles
+  // after its command leaves, until that bit can show the new command.
+  assign desc_busy  = desc_busy_reg | hold_reg | hold_late_reg;
 
   // FETCH PICK
   reg     [   CTXS-1:0] fetch_want;
@@ -259,7 +262,7 @@ module lmf_ctx_queue (
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
       case (mode[c*2+:2])
-        MODE_RUN: disp_want[c] = !desc_busy_reg[c] && !hold_reg[c] && cmd_ctx_idle[c] && credit_ok;
+        MODE_RUN: disp_want[c] = !desc_busy[c] && cmd_ctx_idle[c] && credit_ok;
         MODE_BEGIN, MODE_SKIP: disp_want[c] = 1'b1;
         default: disp_want[c] = 1'b0;
       endcase
@@ -398,8 +401,10 @@ module lmf_ctx_queue (
       error_reg     <= {CTXS{1'b0}};
       desc_busy_reg <= {CTXS{1'b0}};
       hold_reg      <= {CTXS{1'b0}};
+      hold_late_reg <= {CTXS{1'b0}};
     end else begin
-      hold_reg <= {CTXS{1'b0}};
+      hold_reg      <= {CTXS{1'b0}};
+      hold_late_reg <= hold_reg;
       for (c = 0; c < CTXS; c = c + 1) begin
         // fetch issue
         if (fetch_select[c]) begin

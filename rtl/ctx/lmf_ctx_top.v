@@ -81,6 +81,23 @@ module lmf_ctx_top (
   localparam DESC_W = `LMF_DESC_W;
   localparam [1:0] KIND_DESC = 2'd0;
 
+  // INPUT REGISTERS
+  // The halt bits and the expander idle bits are registered on entry, because both reach the
+  // dispatch choice and the fetch planning of every descriptor queue in the same cycle. HALTED is
+  // masked with the live halt bit so that it still falls with the bit.
+  reg [CTXS-1:0] halt_reg;
+  reg [CTXS-1:0] cmd_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      halt_reg     <= {CTXS{1'b0}};
+      cmd_idle_reg <= {CTXS{1'b0}};
+    end else begin
+      halt_reg     <= ctx_halt;
+      cmd_idle_reg <= cmd_ctx_idle;
+    end
+  end
+
   // REGISTERS
   wire [        CTXS-1:0] config_ok;
   wire [     CTXS*16-1:0] ring_head;
@@ -117,7 +134,7 @@ module lmf_ctx_top (
       .cpl_index   (cpl_index),
       .cpl_phase   (cpl_phase),
       .ctx_state   (ctx_state),
-      .ctx_halted  (ctx_halted),
+      .ctx_halted  (ctx_halted & ctx_halt),
       .fault_code  (fault_code),
       .job_number  (job_number),
       .ring_base   (ring_base),
@@ -175,14 +192,14 @@ module lmf_ctx_top (
       .ring_base       (ring_base),
       .ring_log        (ring_log),
       .ring_tail       (ring_tail),
-      .halt            (ctx_halt),
+      .halt            (halt_reg),
       .fetch_enable    (fetch_enable),
       .dead            (dead),
       .drop            (drop),
       .clear           (clear_accept),
       .ring_reset      (ring_reset),
       .mode            (mode),
-      .cmd_ctx_idle    (cmd_ctx_idle),
+      .cmd_ctx_idle    (cmd_idle_reg),
       .fsrc_valid      (fsrc_valid),
       .fsrc_ready      (fsrc_ready),
       .fsrc_ctx        (fsrc_ctx),
@@ -302,7 +319,7 @@ module lmf_ctx_top (
   lmf_ctx_job u_job (
       .clk             (clk),
       .rst_n           (rst_n),
-      .halt            (ctx_halt),
+      .halt            (halt_reg),
       .abort_pulse     (abort_pulse),
       .clear_pulse     (clear_pulse),
       .cpl_reset       (cpl_reset),
@@ -372,7 +389,7 @@ module lmf_ctx_top (
       .jrel_ctx        (jrel_ctx),
       .jrel_done       (jrel_done),
       .job_active      (job_active),
-      .cmd_ctx_idle    (cmd_ctx_idle),
+      .cmd_ctx_idle    (cmd_idle_reg),
       .sb_ctx_empty    (sb_ctx_empty),
       .kill_valid      (kill_valid),
       .kill_ctx        (kill_ctx),
