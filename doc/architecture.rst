@@ -1658,8 +1658,9 @@ Known limits
   and the next address on its ID.
 - A poisoned word stops a store at chunk granularity. At fewer than 256 lanes a chunk holds
   several rows, so clean rows that share a chunk with the poisoned one are not sent either.
-- Timing has not been run. The paths to watch are the ID table lookup from ``rid`` into the read
-  queue and the buffer write from the read queue head through the 16 encoders.
+- Timing is known before placement only. At full size the unit has 221 ps of setup slack at the
+  slow corner (see the synthesis note), and its worst path ends at the write port of the row
+  buffer macros.
 
 Key and twiddle streamer
 ------------------------
@@ -1948,7 +1949,8 @@ Known limits
 
 - A table that no operation holds is fetched again, even within one job. Back-to-back transforms
   share it only through the NTT unit's queued operation.
-- Timing has not been run.
+- Timing is known before placement only. At full size the unit has 225 ps of setup slack at the
+  slow corner (see the synthesis note).
 
 Dependency scoreboard and issue
 -------------------------------
