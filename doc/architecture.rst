@@ -1541,8 +1541,9 @@ Known limits
   and the next address on its ID.
 - A poisoned word stops a store at chunk granularity. At fewer than 256 lanes a chunk holds
   several rows, so clean rows that share a chunk with the poisoned one are not sent either.
-- Timing has not been run. The paths to watch are the ID table lookup from ``rid`` into the read
-  queue and the buffer write from the read queue head through the 16 encoders.
+- Timing is known before placement only. At full size the unit has 221 ps of setup slack at the
+  slow corner (see the synthesis note), and its worst path ends at the write port of the row
+  buffer macros.
 
 Key and twiddle streamer
 ------------------------
@@ -1827,7 +1828,8 @@ Known limits
   share it only through the NTT unit's queued operation.
 - The context set is exact only for kills. After a release from one of two contexts, both stay in
   the set until the count reaches zero.
-- Timing has not been run.
+- Timing is known before placement only. At full size the unit has 225 ps of setup slack at the
+  slow corner (see the synthesis note).
 
 Dependency scoreboard and issue
 -------------------------------
