@@ -51,10 +51,10 @@ Results
 -------
 
 The full-size ``make synth`` run has not completed yet. Yosys spent more than 25 minutes in the
-``check`` step of ``synth`` on the whole hierarchy, and the run was stopped. The control units were therefore
-synthesized flat at full size from their own file lists, with the same scripts and constraints
-(``syn/synth_unit.sh build/synth-unit lmf_<unit>_top:rtl/<unit>/<unit>.f``). Cells and area exclude
-the macros, which are counted separately.
+``check`` step of ``synth`` on the whole hierarchy, and the run was stopped. The control units were
+therefore synthesized flat at full size from their own file lists, with the same scripts and
+constraints (``syn/synth_unit.sh build/synth-unit lmf_<unit>_top:rtl/<unit>/<unit>.f``). Cells and
+area exclude the macros, which are counted separately.
 
 .. list-table::
    :header-rows: 1
