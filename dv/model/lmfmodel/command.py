@@ -18,6 +18,9 @@ DESC_FREE = 0x04
 DESC_LOAD = 0x05
 DESC_STORE = 0x06
 DESC_UOP = 0x07
+DESC_RESCALE = 0x13
+DESC_MOD_RAISE = 0x14
+DESC_MOD_LOWER = 0x15
 DESC_CMUX = 0x16
 DESC_EXT_PRODUCT = 0x17
 DESC_BLIND_ROTATE = 0x18
@@ -216,6 +219,20 @@ LWE_KEYSWITCH_SEQ = {2: 13, 3: 9}
 def lwe_keyswitch(h_mask, h_acc, h_scratch, first, count, key_addr, key_stride, pidx, levels):
     return procedure(DESC_LWE_KEYSWITCH, LWE_KEYSWITCH_SEQ[levels], (h_mask, h_acc, h_scratch),
                      addr0=key_addr, stride0=key_stride, imm0=pidx, imm1=count << 16 | first)
+
+
+def rescale(h_in, h_out, h_scratch, pairs, key_addr, key_stride, half, seq=3):
+    return procedure(DESC_RESCALE, seq, (h_in, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, imm0=half, imm1=pairs << 16)
+
+
+def mod_raise(h_in, h_out, h_scratch, key_addr, key_stride, half, seq=4):
+    return procedure(DESC_MOD_RAISE, seq, (h_in, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, imm0=half, imm1=1)
+
+
+def mod_lower(h_in, h_out, pairs, seq=5):
+    return procedure(DESC_MOD_LOWER, seq, (h_in, h_out), imm1=pairs << 16)
 
 
 # SEQUENCE STORE

@@ -1,0 +1,213 @@
+import math
+
+import numpy as np
+
+import lmfmodel as m
+from lmfmodel import bench as b
+from lmfmodel import ckks
+from lmfmodel import command as cmd
+from lmfmodel.twiddle import intt_from_table, ntt_from_table, twiddle_table
+
+SCRATCH = 64
+
+
+class Setup:
+    def __init__(self, outdir, lanes, pages, degree, prime_count, seed):
+        self.bench = b.Bench(outdir, lanes, pages, seed=seed)
+        self.degree = degree
+        self.lanes = lanes
+        self.limb_bytes = 4 * degree
+        self.primes = m.ntt_primes(31, degree, count=prime_count)
+        self.roots = [m.primitive_root_2n(q, degree) for q in self.primes]
+        bench = self.bench
+        bench.start(microcode=True)
+        bench.line("latency data 8 160")
+        bench.line("pressure data 70 60 70 60 60")
+        bench.line("latency key 8 240")
+        bench.line("pressure key 0 0 60 50 0")
+        entries = [bench.prime(q, psi, degree) for q, psi in zip(self.primes, self.roots)]
+        self.params = cmd.ParamSet(degree.bit_length() - 1, entries)
+        self.forward = [twiddle_table(q, degree, psi, lanes) for q, psi in zip(self.primes, self.roots)]
+        self.inverse = [twiddle_table(q, degree, psi, lanes, True)
+                        for q, psi in zip(self.primes, self.roots)]
+        self.secret = ckks.secret_key(bench.rng, degree)
+        self.weight = sum(1 for x in self.secret if x)
+
+    def slots(self):
+        rng = self.bench.rng
+        half = self.degree // 2
+        return rng.uniform(-1, 1, half) + 1j * rng.uniform(-1, 1, half)
+
+    def to_eval(self, pairs):
+        return [tuple(ntt_from_table(limb, self.primes[i], self.forward[i], self.lanes) for limb in pair)
+                for i, pair in enumerate(pairs)]
+
+    def to_coef(self, pairs):
+        return [tuple(intt_from_table(limb, self.primes[i], self.inverse[i], self.lanes)
+                      for limb in pair) for i, pair in enumerate(pairs)]
+
+    def put_pairs(self, pairs):
+        return self.bench.put_limbs([limb for pair in pairs for limb in pair])
+
+    def load_pairs(self, ctx, handle, address, count):
+        for i in range(count):
+            ctx.add(cmd.load(handle + 2 * i, address + 2 * i * self.limb_bytes, self.params.logn,
+                             cnt=1, stride=self.limb_bytes, pidx=i))
+
+    def store_pairs(self, ctx, handle, address, count):
+        for i in range(count):
+            ctx.add(cmd.store(handle + 2 * i, address + 2 * i * self.limb_bytes, self.params.logn,
+                              cnt=1, stride=self.limb_bytes, pidx=i))
+
+    def read_pairs(self, address, count):
+        words = self.bench.data.read_words(address, 2 * count * self.degree)
+        words = words.reshape(count, 2, self.degree)
+        return [(words[i, 0], words[i, 1]) for i in range(count)]
+
+    def constant_limbs(self, values):
+        return self.bench.put_limbs([np.full(self.degree, value, dtype=np.uint64) for value in values],
+                                    key=True)
+
+    def decode_error(self, pairs, primes, scale, slots):
+        """Largest slot error of the decrypted pairs, given in evaluation form."""
+        coefficients = self.to_coef(pairs)
+        values = ckks.phase(coefficients, self.secret, primes, self.roots[:len(primes)])
+        return float(np.abs(ckks.decode(values, scale, self.degree) - slots).max())
+
+    def finish(self, ctx, job_number):
+        bench = self.bench
+        bench.read(ctx.reg("CTX_STATUS"), b.STATE["IDLE"], 0xFF0F)
+        bench.read(ctx.reg("JOB_NUMBER"), job_number)
+        bench.read(ctx.reg("RING_HEAD"), ctx.tail)
+        bench.read(b.ERRLOG_STATUS, 0)
+        bench.line("idle data 16 2000")
+        bench.read(b.STATUS, b.STATUS_INIT_DONE | b.STATUS_IDLE)
+        bench.save()
+
+
+def _same(what, seen, expected):
+    for i, (pair, other) in enumerate(zip(seen, expected)):
+        for poly in range(2):
+            if not np.array_equal(pair[poly], other[poly]):
+                raise ValueError(f"model {what} differs from the direct computation in prime {i}")
+
+
+def rescale_case(outdir, lanes, pages, degree, prime_count, steps, job_number):
+    """Encrypt at the full modulus with scale delta times the dropped primes, then rescale steps
+    times in place."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x13)
+    bench, primes, logn = setup.bench, setup.primes, setup.params.logn
+    delta = 2.0 ** 26
+    scale = delta * math.prod(primes[prime_count - steps:])
+    slots = setup.slots()
+    message = ckks.encode(slots, scale, degree)
+    pairs = setup.to_eval(ckks.encrypt(message, setup.secret, primes, setup.roots, bench.rng))
+    input_addr = setup.put_pairs(pairs)
+
+    # one key table per level, since every row depends on the prime dropped
+    keys = []
+    for level in range(prime_count, prime_count - steps, -1):
+        half, rows = ckks.rescale_key(primes[:level])
+        keys.append((level, half, setup.constant_limbs([value for row in rows for value in row])))
+    final = prime_count - steps
+    output_addr = bench.buffer(2 * final * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, prime_count)
+    for level, half, key_addr in keys:
+        ctx.add(cmd.rescale(4, 4, SCRATCH, level, key_addr, setup.limb_bytes, half))
+        ctx.add(cmd.free(4 + 2 * (level - 1), cnt=1))
+    setup.store_pairs(ctx, 4, output_addr, final)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=400000)
+    bench.compare([(output_addr, 2 * final * setup.limb_bytes)])
+
+    # independent result: round(c / q) on the integers, step by step
+    expected = setup.to_coef(pairs)
+    for level in range(prime_count, final, -1):
+        expected = ckks.rescale_exact(expected, primes[:level])
+    result = setup.read_pairs(output_addr, final)
+    _same("rescale", result, setup.to_eval(expected))
+
+    error = setup.decode_error(result, primes[:final], delta, slots)
+    bound = (ckks.fresh_bound(degree, setup.weight) / scale * delta
+             + steps * ckks.rescale_bound(degree, setup.weight)) / delta
+    if error > bound:
+        raise ValueError(f"model rescale decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number)
+
+
+def mod_lower_case(outdir, lanes, pages, degree, prime_count, kept, job_number):
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x15)
+    bench, primes = setup.bench, setup.primes
+    delta = 2.0 ** 30
+    slots = setup.slots()
+    message = ckks.encode(slots, delta, degree)
+    pairs = setup.to_eval(ckks.encrypt(message, setup.secret, primes, setup.roots, bench.rng))
+    input_addr = setup.put_pairs(pairs)
+    output_addr = bench.buffer(2 * kept * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, prime_count)
+    ctx.add(cmd.mod_lower(4, 4 + 2 * prime_count, kept))
+    ctx.add(cmd.free(4, cnt=2 * prime_count - 1))
+    setup.store_pairs(ctx, 4 + 2 * prime_count, output_addr, kept)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=200000)
+    bench.compare([(output_addr, 2 * kept * setup.limb_bytes)])
+
+    result = setup.read_pairs(output_addr, kept)
+    _same("modulus lowering", result, pairs[:kept])
+    error = setup.decode_error(result, primes[:kept], delta, slots)
+    bound = ckks.fresh_bound(degree, setup.weight) / delta
+    if error > bound:
+        raise ValueError(f"model modulus lowering decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number)
+
+
+def mod_raise_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """A ciphertext of prime 0 alone, lifted to every prime of the job."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x14)
+    bench, primes = setup.bench, setup.primes
+    q0 = primes[0]
+    delta = 2.0 ** 20
+    slots = setup.slots()
+    message = ckks.encode(slots, delta, degree)
+    level0 = ckks.encrypt(message, setup.secret, primes[:1], setup.roots[:1], bench.rng)
+    input_addr = setup.put_pairs(setup.to_eval(level0))
+    half, key_values = ckks.raise_key(q0, primes)
+    key_addr = setup.constant_limbs(key_values)
+    output_addr = bench.buffer(2 * prime_count * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, 1)
+    ctx.add(cmd.mod_raise(4, 8, SCRATCH, key_addr, setup.limb_bytes, half))
+    setup.store_pairs(ctx, 8, output_addr, prime_count)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=300000)
+    bench.compare([(output_addr, 2 * prime_count * setup.limb_bytes)])
+
+    result = setup.read_pairs(output_addr, prime_count)
+    _same("modulus raising", result, setup.to_eval(ckks.lift_exact(level0[0], q0, primes)))
+
+    # The phase modulo Q is the phase modulo q0 plus q0 I, with I no larger than (1 + |s|_1) / 2.
+    values = ckks.phase(setup.to_coef(result), setup.secret, primes, setup.roots)
+    small = ckks.centred([v % q0 for v in values], q0)
+    overflow = max(abs(v - s) // q0 for v, s in zip(values, small))
+    if overflow > (1 + setup.weight) // 2 + 1:
+        raise ValueError(f"model modulus raising leaves a multiple {overflow} of q0")
+    error = float(np.abs(ckks.decode(small, delta, degree) - slots).max())
+    bound = ckks.fresh_bound(degree, setup.weight) / delta
+    if error > bound:
+        raise ValueError(f"model modulus raising decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, multiple of q0 up to {overflow}, slot error {error:.3g}, "
+          f"bound {bound:.3g}")
+    setup.finish(ctx, job_number)
