@@ -1638,10 +1638,15 @@ address and value, every directory word included, for software to write through 
      - ``BLIND_ROTATE`` with l = 3 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
    * - 13
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
-   * - 0 to 5, 11
-     - the other procedure commands in opcode order (``CMULT`` at 0 to ``PACK`` at 11), not yet
-       written: their entries are empty and a descriptor naming them faults with
-       ``LMF_FAULT_OPCODE``
+   * - 3
+     - ``RESCALE``, CKKS rescale by the last prime
+   * - 4
+     - ``MOD_RAISE``, CKKS modulus raising from prime 0 to every prime of the job
+   * - 5
+     - ``MOD_LOWER``, CKKS level drop
+   * - 0 to 2, 11
+     - ``CMULT``, ``ROTATE``, ``KEYSWITCH`` and ``PACK``, not yet written: their entries are empty
+       and a descriptor naming them faults with ``LMF_FAULT_OPCODE``
 
 External product
 ~~~~~~~~~~~~~~~~
@@ -2000,3 +2005,160 @@ that every lane needs. We propose one arithmetic opcode for it.
   The multiplier and adder checks are those of ``MAC``.
 
 Until the opcode exists, the expander treats it as unknown and faults with ``LMF_FAULT_OPCODE``.
+
+CKKS ciphertexts
+~~~~~~~~~~~~~~~~
+
+The CKKS commands work on a ciphertext (c0, c1) that decrypts as c0 + c1 s modulo Q, the product of
+the primes of its level. A ciphertext of level V is held as V limb pairs in evaluation form, prime by
+prime in the order of the parameter block: c0 mod q_i in handle h + 2i and c1 mod q_i in h + 2i + 1.
+The pair of one prime is one run of two limbs, so every limb operation of these sequences carries
+both polynomials.
+
+An output run must either equal the input run or not overlap it, and must not overlap a scratch
+run. Rescale and modulus raise need
+per-prime constants that no ``CNST`` source gives, so they read them from a small key table of
+constant limbs (every word of a limb equal) that software writes once per parameter set.
+
+Rescale
+~~~~~~~
+
+``RESCALE`` divides a ciphertext of level V by its last prime q_l = q_(V-1) and drops that prime.
+Every coefficient c of c0 and c1, taken as an integer modulo Q, becomes round(c / q_l), computed
+exactly as (c - r) / q_l with r the centred remainder of c modulo q_l, in ``[-h, h]`` for
+h = floor(q_l / 2). The scale of the message is divided by q_l, and the rounding adds at most 1/2
+to each coefficient.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input of V limb pairs, evaluation form, not changed unless h1 equals h0
+   * - handle base 1 (h1)
+     - output of V - 1 limb pairs, evaluation form. It may equal h0, and the last input pair is then
+       left for software to free.
+   * - handle base 2 (h2)
+     - scratch run of 6 handles, unmapped at the end
+   * - host address 0, stride 0
+     - rescale key. Row i, for i = 0 to V - 2, holds limb 0 at ``address + 2i * stride`` with every
+       word -h 2^32 mod q_i, and limb 1 at ``address + (2i + 1) * stride`` with every word
+       q_l^-1 mod q_i.
+   * - immediate 0
+     - h = floor(q_l / 2)
+   * - immediate 1
+     - bits [23:16] V, 2 to P
+   * - handle bases 3 to 7, host address 1, stride 1
+     - not used
+
+The key rows depend on the dropped prime, so software keeps one table per level. The sequence first
+forms u = [h - c]_(q_l) in coefficient form, so that u - h is the centred remainder with its sign
+changed. For every other prime q_i it lifts u with ``BCONV``, which multiplies by 2^64 mod q_i and
+leaves a factor 2^32, adds the key limb -h 2^32, transforms, adds c 2^32 and multiplies by
+q_l^-1 2^-32. It emits 8V - 4 micro-operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``NTT_INV``
+     - ``DST`` h2 (``CNT`` 1), ``SRC0`` h0 + 2V - 2, ``PIDX`` V - 1
+   * - ``NEG``
+     - ``DST`` and ``SRC0`` h2 (``CNT`` 1), ``PIDX`` V - 1
+   * - ``SADD``
+     - ``DST`` and ``SRC0`` h2 (``CNT`` 1), ``CNST`` immediate 0, ``PIDX`` V - 1
+   * - for i = 0 to V - 2: ``KEY_LOAD``
+     - ``DST`` h2 + 2 (``CNT`` 1), key row i, ``PIDX`` i
+   * - and ``BCONV``, p = 0 and 1
+     - ``DST`` h2 + 4 + p, ``SRC0`` h2 + p, ``SRC2`` h2 + 2, ``IMM`` V - 1, ``CNST`` 2^64 mod q_i
+   * - and ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h2 + 4 (``CNT`` 1)
+   * - and ``SMUL``
+     - ``DST`` h1 + 2i, ``SRC0`` h0 + 2i (``CNT`` 1), ``CNST`` 2^64 mod q_i
+   * - and ``ADD``
+     - ``DST`` and ``SRC0`` h1 + 2i, ``SRC1`` h2 + 4 (``CNT`` 1)
+   * - and ``MUL``, p = 0 and 1
+     - ``DST`` and ``SRC0`` h1 + 2i + p, ``SRC1`` h2 + 3
+   * - ``FREE``
+     - h2 to h2 + 5
+
+The limb operations of row i have ``PIDX`` i. A loop count of zero (V = 1) faults with
+``LMF_FAULT_PARAM``, and V above P faults with ``LMF_FAULT_PARAM`` at the first operation on prime
+V - 1.
+
+Modulus lowering
+~~~~~~~~~~~~~~~~
+
+``MOD_LOWER`` drops the primes of a ciphertext above level V, the CKKS level drop. The message and its
+scale are unchanged, because c0 + c1 s modulo the smaller modulus still holds m + e. It copies the
+pairs of primes 0 to V - 1 from h0 to h1 with one ``COPY`` per prime (``CNT`` 1, ``PIDX`` i), V
+micro-operations in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input, at least V limb pairs, evaluation form
+   * - handle base 1 (h1)
+     - output of V limb pairs. It may equal h0, and the pairs above V are then left for software to
+       free.
+   * - immediate 1
+     - bits [23:16] V, 1 to P
+   * - other operands
+     - not used
+
+Modulus raising
+~~~~~~~~~~~~~~~
+
+``MOD_RAISE`` lifts a ciphertext of level 1 (prime q_0 alone) to every prime of the job, as the first
+step of CKKS bootstrapping. Each coefficient is brought to coefficient form, lifted to its centred
+representative in ``[-h, h]`` for h = floor(q_0 / 2), reduced modulo every prime and transformed. The
+result decrypts modulo Q to m + e + q_0 I for a small integer polynomial I, with each coefficient of
+I at most (1 + |s|_1) / 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input pair of prime 0, evaluation form
+   * - handle base 1 (h1)
+     - output of P limb pairs, evaluation form. It may equal h0.
+   * - handle base 2 (h2)
+     - scratch run of 3 handles, unmapped at the end
+   * - host address 0, stride 0
+     - raise key, limb i at ``address + i * stride`` with every word -h 2^32 mod q_i, for i = 0 to
+       P - 1
+   * - immediate 0
+     - h = floor(q_0 / 2)
+   * - immediate 1
+     - the value 1, taken as ``CNST`` by the ``SMUL`` that removes the factor 2^32 left by ``BCONV``
+   * - handle bases 3 to 7, host address 1, stride 1
+     - not used
+
+The sequence emits 5P + 3 micro-operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``NTT_INV``
+     - ``DST`` h2 (``CNT`` 1), ``SRC0`` h0, ``PIDX`` 0
+   * - ``SADD``
+     - ``DST`` and ``SRC0`` h2 (``CNT`` 1), ``CNST`` immediate 0, ``PIDX`` 0
+   * - for i = 0 to P - 1: ``KEY_LOAD``
+     - ``DST`` h2 + 2, key limb i, ``PIDX`` i
+   * - and ``BCONV``, p = 0 and 1
+     - ``DST`` h1 + 2i + p, ``SRC0`` h2 + p, ``SRC2`` h2 + 2, ``IMM`` 0, ``CNST`` 2^64 mod q_i
+   * - and ``SMUL``
+     - ``DST`` and ``SRC0`` h1 + 2i (``CNT`` 1), ``CNST`` immediate 1
+   * - and ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h1 + 2i (``CNT`` 1)
+   * - ``FREE``
+     - h2 to h2 + 2

@@ -38,6 +38,10 @@ memory whatever order it issues them in.
        expected images
    * - ``tfhe``
      - RLWE encryption and RGSW key rows for the external product, CMUX and blind rotation
+   * - ``ckks``
+     - CKKS encoding through the canonical embedding, RNS encryption and decryption, rescale and
+       centred lift computed directly on the integers, the rescale and raise key tables, and the
+       noise bounds of fresh encryption and rescaling
 
 The transforms read their twiddles from the table in key memory at the address the parameter block
 names, exactly as the block does. A job therefore uses whatever table is in memory when it runs, which
@@ -60,7 +64,11 @@ The model is checked by ``python3 dv/model/selftest.py`` before it is trusted:
   ``MAC_BROADCAST`` multiplies every lane by the named word.
 
 Each top-level test of a TFHE command also decrypts the model's result before the block is held to
-it.
+it. Each test of a CKKS command first checks the model's result against the same operation done
+directly on the integers (round(c / q) of the CRT value for a rescale, the centred lift for a raise),
+then decrypts and decodes it. The slot error must stay below the bound of the CKKS paper (Cheon, Kim,
+Kim and Song, "Homomorphic Encryption for Arithmetic of Approximate Numbers", 2017) for fresh noise
+divided by the dropped primes plus one rescale term per step, both divided by the scale.
 
 Arithmetic that the interface specification does not yet give is taken from the opcode comments of
 the shared definitions and may change with it: ``EXTRACT`` writes the mask of sample ``IMM`` of

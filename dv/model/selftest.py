@@ -413,6 +413,70 @@ def test_tfhe_commands():
 
 # MEMORY IMAGES
 
+def test_ckks_commands():
+    from lmfmodel import ckks
+    from lmfmodel.twiddle import intt_from_table, ntt_from_table
+    from lmfmodel.twiddle import twiddle_table as compact
+
+    lanes, n = 16, 1024
+    expander = m.Expander(m.shipped_microcode(), lanes)
+    window = m.Window(0, 1 << 47)
+    primes = m.ntt_primes(31, n, count=4)
+    roots = [m.primitive_root_2n(q, n) for q in primes]
+    params = m.ParamSet(10, [m.Prime(q, psi) for q, psi in zip(primes, roots)])
+    for level in (2, 3, 4):
+        ops = expander.expand(m.rescale(8, 8, 40, level, 0x10000, 4096, primes[level - 1] // 2),
+                              params, window, window)
+        expected = ["NTT_INV", "NEG", "SADD"]
+        row = ["KEY_LOAD", "BCONV", "BCONV", "NTT_FWD", "SMUL", "ADD", "MUL", "MUL"]
+        expected += row * (level - 1)
+        check(f"rescale V={level} sequence", [op.name for op in ops] == expected + ["FREE"])
+        check(f"rescale V={level} dropped pair",
+              (ops[0].src0, ops[0].pidx, ops[4].imm, ops[4].pidx) == (8 + 2 * level - 2, level - 1,
+                                                                      level - 1, 0))
+    ops = expander.expand(m.mod_raise(8, 8, 40, 0x10000, 4096, primes[0] // 2), params, window,
+                          window)
+    check("modulus raise sequence", len(ops) == 5 * len(primes) + 3 and ops[-2].pidx == 3)
+    ops = expander.expand(m.mod_lower(8, 20, 2), params, window, window)
+    check("modulus lower sequence", [(op.name, op.dst, op.src0, op.pidx) for op in ops] ==
+          [("COPY", 20, 8, 0), ("COPY", 22, 10, 1)])
+
+    # rescale of a random ciphertext through the executor, against round(c / q) on the integers
+    tables = [(compact(q, n, psi, lanes), compact(q, n, psi, lanes, True))
+              for q, psi in zip(primes, roots)]
+    pairs = [(rng.integers(0, q, n, dtype=np.uint64), rng.integers(0, q, n, dtype=np.uint64))
+             for q in primes]
+    expected = ckks.rescale_exact(pairs, primes)
+    data = m.HostImage(0, 1 << 20)
+    key = m.HostImage(0, 1 << 20)
+    for i, q in enumerate(primes):
+        params.primes[i].tw_fwd = 0x40000 + 0x8000 * i
+        params.primes[i].tw_inv = 0x44000 + 0x8000 * i
+        key.write_words(params.primes[i].tw_fwd, tables[i][0])
+        key.write_words(params.primes[i].tw_inv, tables[i][1])
+    half, rows = ckks.rescale_key(primes)
+    for r, row in enumerate(rows):
+        for c, value in enumerate(row):
+            key.write_words(0x10000 + (2 * r + c) * 4096, np.full(n, value, dtype=np.uint64))
+    executor = m.Executor(lanes, data, key)
+    for i, q in enumerate(primes):
+        for poly in range(2):
+            limb = m.Limb(ntt_from_table(pairs[i][poly], q, tables[i][0], lanes), 10, i)
+            executor.handles[8 + 2 * i + poly] = limb
+    for op in expander.expand(m.rescale(8, 8, 40, 4, 0x10000, 4096, half), params, window, window):
+        executor.run(op)
+    seen = [tuple(intt_from_table(executor.handles[8 + 2 * i + poly].values, q, tables[i][1], lanes)
+                  for poly in range(2)) for i, q in enumerate(primes[:3])]
+    check("rescale equals round(c / q) on the integers",
+          all(same(seen[i][poly], expected[i][poly]) for i in range(3) for poly in range(2)))
+    check("rescale leaves no scratch", not any(h >= 40 for h in executor.handles))
+
+    # encoding round trip
+    slots = rng.uniform(-1, 1, n // 2) + 1j * rng.uniform(-1, 1, n // 2)
+    check("CKKS encoding round trip",
+          np.abs(ckks.decode(ckks.encode(slots, 2.0 ** 30, n), 2.0 ** 30, n) - slots).max() < 1e-6)
+
+
 def test_image():
     image = m.HostImage(0x4000_0000, 16 * 1024)
     limb = np.arange(1, 1025, dtype=np.uint64) * 0x01010101 % (1 << 32)
@@ -435,7 +499,7 @@ def main():
     tests = [test_primes, test_arith, test_round_trip, test_direct, test_products,
              test_schoolbook_by_definition, test_automorphisms, test_monomial, test_extraction,
              test_twiddle_tables, test_decompose, test_expansion, test_external_product,
-             test_tfhe_commands, test_image]
+             test_tfhe_commands, test_ckks_commands, test_image]
     for test in tests:
         begin = time.time()
         try:

@@ -27,7 +27,8 @@ class Setup:
         bench.line("pressure key 0 0 60 50 0")
         entries = [bench.prime(q, psi, degree) for q, psi in zip(self.primes, self.roots)]
         self.params = cmd.ParamSet(degree.bit_length() - 1, entries)
-        self.forward = [twiddle_table(q, degree, psi, lanes) for q, psi in zip(self.primes, self.roots)]
+        self.forward = [twiddle_table(q, degree, psi, lanes)
+                        for q, psi in zip(self.primes, self.roots)]
         self.inverse = [twiddle_table(q, degree, psi, lanes, True)
                         for q, psi in zip(self.primes, self.roots)]
         self.secret = ckks.secret_key(bench.rng, degree)
@@ -39,8 +40,8 @@ class Setup:
         return rng.uniform(-1, 1, half) + 1j * rng.uniform(-1, 1, half)
 
     def to_eval(self, pairs):
-        return [tuple(ntt_from_table(limb, self.primes[i], self.forward[i], self.lanes) for limb in pair)
-                for i, pair in enumerate(pairs)]
+        return [tuple(ntt_from_table(limb, self.primes[i], self.forward[i], self.lanes)
+                      for limb in pair) for i, pair in enumerate(pairs)]
 
     def to_coef(self, pairs):
         return [tuple(intt_from_table(limb, self.primes[i], self.inverse[i], self.lanes)
@@ -65,8 +66,8 @@ class Setup:
         return [(words[i, 0], words[i, 1]) for i in range(count)]
 
     def constant_limbs(self, values):
-        return self.bench.put_limbs([np.full(self.degree, value, dtype=np.uint64) for value in values],
-                                    key=True)
+        limbs = [np.full(self.degree, value, dtype=np.uint64) for value in values]
+        return self.bench.put_limbs(limbs, key=True)
 
     def decode_error(self, pairs, primes, scale, slots):
         """Largest slot error of the decrypted pairs, given in evaluation form."""
@@ -166,7 +167,8 @@ def mod_lower_case(outdir, lanes, pages, degree, prime_count, kept, job_number):
     error = setup.decode_error(result, primes[:kept], delta, slots)
     bound = ckks.fresh_bound(degree, setup.weight) / delta
     if error > bound:
-        raise ValueError(f"model modulus lowering decrypts with error {error:.3g}, bound {bound:.3g}")
+        raise ValueError(f"model modulus lowering decrypts with error {error:.3g}, "
+                         f"bound {bound:.3g}")
     print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
     setup.finish(ctx, job_number)
 
@@ -207,7 +209,8 @@ def mod_raise_case(outdir, lanes, pages, degree, prime_count, job_number):
     error = float(np.abs(ckks.decode(small, delta, degree) - slots).max())
     bound = ckks.fresh_bound(degree, setup.weight) / delta
     if error > bound:
-        raise ValueError(f"model modulus raising decrypts with error {error:.3g}, bound {bound:.3g}")
+        raise ValueError(f"model modulus raising decrypts with error {error:.3g}, "
+                         f"bound {bound:.3g}")
     print(f"peak {job.peak} pages, multiple of q0 up to {overflow}, slot error {error:.3g}, "
           f"bound {bound:.3g}")
     setup.finish(ctx, job_number)
