@@ -1624,6 +1624,14 @@ address and value, every directory word included, for software to write through 
 
    * - ``SEQ``
      - command
+   * - 2
+     - ``KEYSWITCH``, hybrid key switching with one prime per digit, before a ``RESCALE`` by P
+   * - 3
+     - ``RESCALE``, CKKS rescale by the last prime
+   * - 4
+     - ``MOD_RAISE``, CKKS modulus raising from prime 0 to every prime of the job
+   * - 5
+     - ``MOD_LOWER``, CKKS level drop
    * - 6
      - ``CMUX``, TFHE CMUX for k = 1
    * - 7
@@ -1638,14 +1646,8 @@ address and value, every directory word included, for software to write through 
      - ``BLIND_ROTATE`` with l = 3 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
    * - 13
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
-   * - 3
-     - ``RESCALE``, CKKS rescale by the last prime
-   * - 4
-     - ``MOD_RAISE``, CKKS modulus raising from prime 0 to every prime of the job
-   * - 5
-     - ``MOD_LOWER``, CKKS level drop
-   * - 0 to 2, 11
-     - ``CMULT``, ``ROTATE``, ``KEYSWITCH`` and ``PACK``, not yet written: their entries are empty
+   * - 0, 1, 11
+     - ``CMULT``, ``ROTATE`` and ``PACK``, not yet written: their entries are empty
        and a descriptor naming them faults with ``LMF_FAULT_OPCODE``
 
 External product
@@ -2162,3 +2164,64 @@ The sequence emits 5P + 3 micro-operations.
      - ``DST`` and ``SRC0`` h1 + 2i (``CNT`` 1)
    * - ``FREE``
      - h2 to h2 + 2
+
+Key switching
+~~~~~~~~~~~~~
+
+``KEYSWITCH`` is hybrid RNS key switching of one polynomial d, with one prime per digit
+(dnum = l digits for a ciphertext of level l) and one special prime P. It returns the pair
+(sum of d_j k0_j, sum of d_j k1_j) over Q P, where d_j is the residue of d modulo q_j lifted to
+every prime and (k0_j, k1_j) encrypts P g_j s' under s, with g_j = (Q / q_j) [(Q / q_j)^-1]_(q_j).
+A ``RESCALE`` by P with V = l + 1 then finishes the switch (the ModDown step), and its result
+decrypts under s to d s' plus the key noise divided by P and the rounding of the rescale.
+Relinearization is the case s' = s^2, and a rotation by X to X^k is the case s' = s(X^k) after
+an automorphism of c1.
+
+P is the last prime of the job's parameter block, so V is the job's prime count and l = V - 1.
+A ciphertext at a lower level is switched in a job whose parameter block lists its own primes
+followed by P. V must be 3 to 7. Digits of more than one prime are not offered, because their base
+conversion needs one constant per source and target prime, which no ``CNST`` source gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input d, one limb per prime of Q in h0 + i, evaluation form
+   * - handle base 1 (h1)
+     - output of V limb pairs over Q and P, evaluation form
+   * - handle base 2 (h2)
+     - scratch run of 6 handles, unmapped at the end
+   * - host address 0, stride 0
+     - key, k0 and k1 of digit j for prime t at ``address + (14j + 2t) * stride`` and the next
+       stride, in evaluation form and not in Montgomery form
+   * - other operands
+     - not used
+
+The digit is lifted by ``BCONV`` onto a zero limb, which leaves a factor 2^32, and the multiply by
+the key takes it out again. The sequence emits (V - 1)(6V + 1) + 1 micro-operations (76 for V = 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - for j = 0 to V - 2: ``NTT_INV``
+     - ``DST`` h2, ``SRC0`` h0 + j, ``PIDX`` j
+   * - and for t = 0 to V - 1: ``KEY_LOAD``
+     - ``DST`` h2 + 1 (``CNT`` 1), key of digit j for prime t
+   * - and ``SUB``
+     - ``DST`` h2 + 3, ``SRC0`` and ``SRC1`` h2 + 1 (a zero limb of prime t)
+   * - and ``BCONV``
+     - ``DST`` h2 + 4, ``SRC0`` h2, ``SRC2`` h2 + 3, ``IMM`` j, ``CNST`` 2^64 mod q_t
+   * - and ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h2 + 4
+   * - and ``COPY``
+     - ``DST`` h2 + 5, ``SRC0`` h2 + 4
+   * - and ``MUL`` for j = 0, ``MAC`` after
+     - ``DST`` h1 + 2t (``CNT`` 1), ``SRC0`` h2 + 4, ``SRC1`` h2 + 1, ``SRC2`` h1 + 2t for ``MAC``
+   * - ``FREE``
+     - h2 to h2 + 5
+
+The limb operations for prime t have ``PIDX`` t.

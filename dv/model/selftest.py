@@ -441,6 +441,11 @@ def test_ckks_commands():
     check("modulus lower sequence", [(op.name, op.dst, op.src0, op.pidx) for op in ops] ==
           [("COPY", 20, 8, 0), ("COPY", 22, 10, 1)])
 
+    ops = expander.expand(m.keyswitch(8, 20, 40, 0x10000, 4096), params, window, window)
+    check("key switching emits (V - 1)(6V + 1) + 1", len(ops) == 3 * 25 + 1)
+    check("key switching key of digit 2 for prime 3",
+          [op.addr for op in ops if op.name == "KEY_LOAD"][-1] == 0x10000 + (28 + 6) * 4096)
+
     # rescale of a random ciphertext through the executor, against round(c / q) on the integers
     tables = [(compact(q, n, psi, lanes), compact(q, n, psi, lanes, True))
               for q, psi in zip(primes, roots)]

@@ -131,3 +131,44 @@ def fresh_bound(degree, weight):
 
 def rescale_bound(degree, weight):
     return math.sqrt(degree / 3) * (3 + 8 * math.sqrt(weight))
+
+
+# KEY SWITCHING
+
+KEY_DIGIT_ROWS = 7
+
+
+def switching_key(new_secret, secret, primes, roots, rng):
+    """Key rows of digit j for prime t, (k0, k1) in coefficient form, with
+    k0 + k1 s = P g_j s' + e over every prime, P the last prime and g_j the CRT weight of q_j."""
+    degree = len(secret)
+    special = primes[-1]
+    modulus = math.prod(primes[:-1])
+    rows = []
+    for j, q_j in enumerate(primes[:-1]):
+        partial = modulus // q_j
+        weight = special * partial * pow(partial, -1, q_j)
+        noise = gaussian(rng, degree)
+        row = []
+        for q, psi in zip(primes, roots):
+            k1 = rng.integers(0, q, size=degree, dtype=np.uint64)
+            product = negacyclic_mul_ntt(k1, reduce(secret, q), q, psi)
+            target = reduce(new_secret, q) * np.uint64(weight % q) % np.uint64(q)
+            k0 = (reduce(noise, q) + target + np.uint64(q) - product) % np.uint64(q)
+            row.append((k0, k1))
+        rows.append(row)
+    return rows
+
+
+def square(secret, degree):
+    """s^2 in Z[X]/(X^N + 1)."""
+    result = [0] * degree
+    for i, a in enumerate(secret):
+        if a:
+            for k, b in enumerate(secret):
+                if b:
+                    if i + k < degree:
+                        result[i + k] += a * b
+                    else:
+                        result[i + k - degree] -= a * b
+    return result

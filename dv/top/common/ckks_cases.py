@@ -214,3 +214,57 @@ def mod_raise_case(outdir, lanes, pages, degree, prime_count, job_number):
     print(f"peak {job.peak} pages, multiple of q0 up to {overflow}, slot error {error:.3g}, "
           f"bound {bound:.3g}")
     setup.finish(ctx, job_number)
+
+
+def keyswitch_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """Relinearization key switching of a random d from s^2 to s: KEYSWITCH over Q and the special
+    prime, then RESCALE by the special prime."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x12)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    levels = prime_count - 1
+    limb_bytes = setup.limb_bytes
+    rng = bench.rng
+    square = ckks.square(setup.secret, degree)
+    coefficients = [rng.integers(0, q, size=degree, dtype=np.uint64) for q in primes[:levels]]
+    d_eval = [ntt_from_table(limb, primes[i], setup.forward[i], lanes)
+              for i, limb in enumerate(coefficients)]
+    input_addr = bench.put_limbs(d_eval)
+
+    # key rows placed at 14j + 2t so that one operand expression reaches them
+    rows = ckks.switching_key(square, setup.secret, primes, roots, rng)
+    slots = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
+    for j, row in enumerate(rows):
+        for t, pair in enumerate(row):
+            for c in range(2):
+                slots[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
+                    pair[c], primes[t], setup.forward[t], lanes)
+    key_addr = bench.put_limbs(slots, key=True)
+    half, rescale_rows = ckks.rescale_key(primes)
+    rescale_addr = setup.constant_limbs([value for row in rescale_rows for value in row])
+    output_addr = bench.buffer(2 * levels * limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    for i in range(levels):
+        ctx.add(cmd.load(4 + i, input_addr + i * limb_bytes, setup.params.logn, pidx=i))
+    ctx.add(cmd.keyswitch(4, 8, SCRATCH, key_addr, limb_bytes))
+    ctx.add(cmd.rescale(8, 8, SCRATCH, prime_count, rescale_addr, limb_bytes, half))
+    setup.store_pairs(ctx, 8, output_addr, levels)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=900000)
+    bench.compare([(output_addr, 2 * levels * limb_bytes)])
+
+    # c0 + c1 s must equal d s^2 up to the key noise divided by P and the rounding of the rescale.
+    result = setup.read_pairs(output_addr, levels)
+    values = ckks.phase(setup.to_coef(result), setup.secret, primes[:levels], roots[:levels])
+    modulus = math.prod(primes[:levels])
+    target = ckks.crt([m.negacyclic_mul_ntt(coefficients[i], ckks.reduce(square, q), q, roots[i])
+                       for i, q in enumerate(primes[:levels])], primes[:levels])
+    error = max(abs(e) for e in ckks.centred([(v - t) % modulus for v, t in zip(values, target)],
+                                             modulus))
+    bound = levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1] + (1 + setup.weight) / 2
+    if error > bound:
+        raise ValueError(f"model key switching leaves error {error}, bound {bound:.0f}")
+    print(f"peak {job.peak} pages, error {error}, bound {bound:.0f}")
+    setup.finish(ctx, job_number)
