@@ -1646,6 +1646,8 @@ address and value, every directory word included, for software to write through 
      - ``BLIND_ROTATE`` with l = 3 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
    * - 13
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
+   * - 14
+     - ``MOD_LOWER`` as BFV modulus switching with rounding
    * - 0, 1, 11
      - ``CMULT``, ``ROTATE`` and ``PACK``, not yet written: their entries are empty
        and a descriptor naming them faults with ``LMF_FAULT_OPCODE``
@@ -2112,6 +2114,15 @@ micro-operations in all.
      - bits [23:16] V, 1 to P
    * - other operands
      - not used
+
+BFV modulus switching
+~~~~~~~~~~~~~~~~~~~~~
+
+A ``MOD_LOWER`` descriptor naming sequence 14 switches a BFV ciphertext from Q to Q / q_l by
+round(c / q_l), with q_l the last prime of its level. Over RNS this is exactly the arithmetic of
+``RESCALE``, so the sequence is that of the rescale section with the same operands, key rows and
+operation table. The plaintext scale floor(Q / t) becomes about floor(Q / (q_l t)), and the noise
+becomes the old noise divided by q_l plus the rounding, at most (1 + |s|_1) / 2 per coefficient.
 
 Modulus raising
 ~~~~~~~~~~~~~~~

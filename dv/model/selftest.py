@@ -441,6 +441,10 @@ def test_ckks_commands():
     check("modulus lower sequence", [(op.name, op.dst, op.src0, op.pidx) for op in ops] ==
           [("COPY", 20, 8, 0), ("COPY", 22, 10, 1)])
 
+    bfv = expander.expand(m.bfv_mod_switch(8, 8, 40, 4, 0x10000, 4096, 77), params, window, window)
+    ckks_ops = expander.expand(m.rescale(8, 8, 40, 4, 0x10000, 4096, 77), params, window, window)
+    check("BFV modulus switching is the rescale sequence",
+          [dict(vars(op), line=0) for op in bfv] == [dict(vars(op), line=0) for op in ckks_ops])
     ops = expander.expand(m.keyswitch(8, 20, 40, 0x10000, 4096), params, window, window)
     check("key switching emits (V - 1)(6V + 1) + 1", len(ops) == 3 * 25 + 1)
     check("key switching key of digit 2 for prime 3",

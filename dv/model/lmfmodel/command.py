@@ -237,6 +237,11 @@ def mod_raise(h_in, h_out, h_scratch, key_addr, key_stride, half, seq=4):
                      stride0=key_stride, imm0=half, imm1=1)
 
 
+def bfv_mod_switch(h_in, h_out, h_scratch, pairs, key_addr, key_stride, half, seq=14):
+    return procedure(DESC_MOD_LOWER, seq, (h_in, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, imm0=half, imm1=pairs << 16)
+
+
 def mod_lower(h_in, h_out, pairs, seq=5):
     return procedure(DESC_MOD_LOWER, seq, (h_in, h_out), imm1=pairs << 16)
 

@@ -268,3 +268,46 @@ def keyswitch_case(outdir, lanes, pages, degree, prime_count, job_number):
         raise ValueError(f"model key switching leaves error {error}, bound {bound:.0f}")
     print(f"peak {job.peak} pages, error {error}, bound {bound:.0f}")
     setup.finish(ctx, job_number)
+
+
+def bfv_mod_switch_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """BFV ciphertext with plaintext modulus 65,537 switched from Q to Q / q in place."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x1E)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    plain_modulus = 65537
+    modulus = math.prod(primes)
+    plain = [int(x) for x in bench.rng.integers(0, plain_modulus, size=degree)]
+    delta = modulus // plain_modulus
+    pairs = setup.to_eval(ckks.encrypt([delta * x for x in plain], setup.secret, primes, roots,
+                                       bench.rng))
+    input_addr = setup.put_pairs(pairs)
+    half, rows = ckks.rescale_key(primes)
+    key_addr = setup.constant_limbs([value for row in rows for value in row])
+    final = prime_count - 1
+    output_addr = bench.buffer(2 * final * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, prime_count)
+    ctx.add(cmd.bfv_mod_switch(4, 4, SCRATCH, prime_count, key_addr, setup.limb_bytes, half))
+    ctx.add(cmd.free(4 + 2 * final, cnt=1))
+    setup.store_pairs(ctx, 4, output_addr, final)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=400000)
+    bench.compare([(output_addr, 2 * final * setup.limb_bytes)])
+
+    result = setup.read_pairs(output_addr, final)
+    _same("BFV modulus switching", result,
+          setup.to_eval(ckks.rescale_exact(setup.to_coef(pairs), primes)))
+
+    # round(t v / Q') must give the plaintext back, and the noise is reported against Q' / 2t.
+    smaller = math.prod(primes[:final])
+    values = ckks.phase(setup.to_coef(result), setup.secret, primes[:final], roots[:final])
+    decoded = [(plain_modulus * v + smaller // 2) // smaller % plain_modulus for v in values]
+    if decoded != plain:
+        raise ValueError("model BFV modulus switching does not decrypt")
+    offsets = [(v - smaller * x // plain_modulus) % smaller for v, x in zip(values, decoded)]
+    noise = max(abs(e) for e in ckks.centred(offsets, smaller))
+    print(f"peak {job.peak} pages, noise {noise:.3g} of {smaller // (2 * plain_modulus):.3g}")
+    setup.finish(ctx, job_number)
