@@ -1624,6 +1624,8 @@ address and value, every directory word included, for software to write through 
 
    * - ``SEQ``
      - command
+   * - 0
+     - ``CMULT``, CKKS or BFV tensor product with relinearization, before a ``RESCALE`` by P
    * - 2
      - ``KEYSWITCH``, hybrid key switching with one prime per digit, before a ``RESCALE`` by P
    * - 3
@@ -1648,8 +1650,8 @@ address and value, every directory word included, for software to write through 
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
    * - 14
      - ``MOD_LOWER`` as BFV modulus switching with rounding
-   * - 0, 1, 11
-     - ``CMULT``, ``ROTATE`` and ``PACK``, not yet written: their entries are empty
+   * - 1, 11
+     - ``ROTATE`` and ``PACK``, not yet written: their entries are empty
        and a descriptor naming them faults with ``LMF_FAULT_OPCODE``
 
 External product
@@ -2236,3 +2238,64 @@ the key takes it out again. The sequence emits (V - 1)(6V + 1) + 1 micro-operati
      - h2 to h2 + 5
 
 The limb operations for prime t have ``PIDX`` t.
+
+Ciphertext multiplication
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CMULT`` multiplies two ciphertexts (c0, c1) and (c0', c1') of level l and relinearizes the product
+with the key switching of the previous section. It forms d0 = c0 c0', d1 = c0 c1' + c1 c0' and
+d2 = c1 c1', starts the accumulators over Q and P at P d0 and P d1, and adds the key switch of d2.
+A ``RESCALE`` by P with V = l + 1 then returns (d0, d1) plus the switched d2 over Q, which decrypts
+to the product of the messages at the product of the scales. A CKKS job follows it with the usual
+``RESCALE`` by q_(l-1).
+
+The products leave a factor 2^-32 on each d. The tensor constants take it out of d0 and d1, and the
+relinearization key carries a factor 2^32 for d2, so its rows encrypt 2^32 P g_j s^2. V must be 3 to
+7, and P must be below every other prime, because the tensor constants are used as multipliers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle bases 0 and 1 (h0, h1)
+     - inputs of V - 1 limb pairs each, evaluation form
+   * - handle base 2 (h2)
+     - output of V limb pairs over Q and P, evaluation form
+   * - handle base 3 (h3)
+     - scratch run of V + 5 handles, with d2 in h3 + 6 + i. They are unmapped at the end.
+   * - host address 0, stride 0
+     - relinearization key, laid out as the key of ``KEYSWITCH``
+   * - host address 1, stride 1
+     - tensor constants, limb i at ``address + i * stride`` with every word P 2^64 mod q_i for
+       i = 0 to V - 2, then two zero limbs
+   * - other operands
+     - not used
+
+The sequence emits 1 + 7(V - 1) + (V - 1)(6V + 1) + 2 micro-operations (99 for V = 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``KEY_LOAD``
+     - ``DST`` h2 + 2V - 2 (``CNT`` 1), the two zero limbs, ``PIDX`` V - 1
+   * - for i = 0 to V - 2: ``KEY_LOAD``
+     - ``DST`` h3 + 1, tensor constant i
+   * - and ``MUL``
+     - ``DST`` h3 + 6 + i, ``SRC0`` h0 + 2i + 1, ``SRC1`` h1 + 2i + 1
+   * - and ``MUL``
+     - ``DST`` h3 + 4, ``SRC0`` h0 + 2i, ``SRC1`` h1 + 2i
+   * - and ``MUL``
+     - ``DST`` h3 + 5, ``SRC0`` h0 + 2i, ``SRC1`` h1 + 2i + 1
+   * - and ``MAC``
+     - ``DST`` and ``SRC2`` h3 + 5, ``SRC0`` h0 + 2i + 1, ``SRC1`` h1 + 2i
+   * - and ``MUL``, p = 0 and 1
+     - ``DST`` h2 + 2i + p, ``SRC0`` h3 + 4 + p, ``SRC1`` h3 + 1
+   * - for j = 0 to V - 2: the digit operations of ``KEYSWITCH``
+     - with h3 for h2, ``SRC0`` of ``NTT_INV`` h3 + 6 + j, and ``MAC`` into h2 + 2t for every digit
+   * - ``FREE``
+     - h3 to h3 + 4
+   * - ``FREE``
+     - h3 + 5 to h3 + 4 + V

@@ -280,7 +280,7 @@ def test_expansion():
     for bad, code in ((m.uop("ADD", dst=0, src0=250, cnt=7, logn=10), "HANDLE"),
                       (m.uop("ADD", logn=11), "PARAM"), (m.uop("ADD", logn=10, pidx=1), "PARAM"),
                       (m.uop("JOB_END"), "OPCODE"), (m.uop_descriptor(0x09), "OPCODE"),
-                      (m.procedure(0x10, 0), "OPCODE"), (m.procedure(0x17, 7 + 64), "OPCODE")):
+                      (m.procedure(0x11, 1), "OPCODE"), (m.procedure(0x17, 7 + 64), "OPCODE")):
         try:
             expander.expand(bad, params, window, window)
             check(f"fault {code}", False)
@@ -445,6 +445,9 @@ def test_ckks_commands():
     ckks_ops = expander.expand(m.rescale(8, 8, 40, 4, 0x10000, 4096, 77), params, window, window)
     check("BFV modulus switching is the rescale sequence",
           [dict(vars(op), line=0) for op in bfv] == [dict(vars(op), line=0) for op in ckks_ops])
+    ops = expander.expand(m.cmult(2, 10, 20, 40, 0x10000, 4096, 0x80000, 4096), params, window,
+                          window)
+    check("CMULT emits 1 + 7(V - 1) + (V - 1)(6V + 1) + 2", len(ops) == 1 + 21 + 75 + 2)
     ops = expander.expand(m.keyswitch(8, 20, 40, 0x10000, 4096), params, window, window)
     check("key switching emits (V - 1)(6V + 1) + 1", len(ops) == 3 * 25 + 1)
     check("key switching key of digit 2 for prime 3",

@@ -138,16 +138,17 @@ def rescale_bound(degree, weight):
 KEY_DIGIT_ROWS = 7
 
 
-def switching_key(new_secret, secret, primes, roots, rng):
+def switching_key(new_secret, secret, primes, roots, rng, factor=1):
     """Key rows of digit j for prime t, (k0, k1) in coefficient form, with
-    k0 + k1 s = P g_j s' + e over every prime, P the last prime and g_j the CRT weight of q_j."""
+    k0 + k1 s = factor P g_j s' + e over every prime, P the last prime and g_j the CRT weight of
+    q_j."""
     degree = len(secret)
     special = primes[-1]
     modulus = math.prod(primes[:-1])
     rows = []
     for j, q_j in enumerate(primes[:-1]):
         partial = modulus // q_j
-        weight = special * partial * pow(partial, -1, q_j)
+        weight = factor * special * partial * pow(partial, -1, q_j)
         noise = gaussian(rng, degree)
         row = []
         for q, psi in zip(primes, roots):
@@ -158,6 +159,12 @@ def switching_key(new_secret, secret, primes, roots, rng):
             row.append((k0, k1))
         rows.append(row)
     return rows
+
+
+def tensor_constants(primes):
+    """P 2^64 mod q_i for every prime of Q, then two zero words for P."""
+    special = primes[-1]
+    return [special * MONT_R * MONT_R % q for q in primes[:-1]] + [0, 0]
 
 
 def square(secret, degree):

@@ -18,6 +18,7 @@ DESC_FREE = 0x04
 DESC_LOAD = 0x05
 DESC_STORE = 0x06
 DESC_UOP = 0x07
+DESC_CMULT = 0x10
 DESC_KEYSWITCH = 0x12
 DESC_RESCALE = 0x13
 DESC_MOD_RAISE = 0x14
@@ -220,6 +221,11 @@ LWE_KEYSWITCH_SEQ = {2: 13, 3: 9}
 def lwe_keyswitch(h_mask, h_acc, h_scratch, first, count, key_addr, key_stride, pidx, levels):
     return procedure(DESC_LWE_KEYSWITCH, LWE_KEYSWITCH_SEQ[levels], (h_mask, h_acc, h_scratch),
                      addr0=key_addr, stride0=key_stride, imm0=pidx, imm1=count << 16 | first)
+
+
+def cmult(h_a, h_b, h_out, h_scratch, key_addr, key_stride, tensor_addr, tensor_stride, seq=0):
+    return procedure(DESC_CMULT, seq, (h_a, h_b, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, addr1=tensor_addr, stride1=tensor_stride)
 
 
 def keyswitch(h_in, h_out, h_scratch, key_addr, key_stride, seq=2):

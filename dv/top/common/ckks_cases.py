@@ -6,6 +6,7 @@ import lmfmodel as m
 from lmfmodel import bench as b
 from lmfmodel import ckks
 from lmfmodel import command as cmd
+from lmfmodel.arith import MONT_R
 from lmfmodel.twiddle import intt_from_table, ntt_from_table, twiddle_table
 
 SCRATCH = 64
@@ -310,4 +311,68 @@ def bfv_mod_switch_case(outdir, lanes, pages, degree, prime_count, job_number):
     offsets = [(v - smaller * x // plain_modulus) % smaller for v, x in zip(values, decoded)]
     noise = max(abs(e) for e in ckks.centred(offsets, smaller))
     print(f"peak {job.peak} pages, noise {noise:.3g} of {smaller // (2 * plain_modulus):.3g}")
+    setup.finish(ctx, job_number)
+
+
+def cmult_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """Product of two ciphertexts at scale delta: CMULT, RESCALE by the special prime, then
+    RESCALE by the last prime of Q."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x10)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    levels = prime_count - 1
+    limb_bytes = setup.limb_bytes
+    delta = 2.0 ** 30
+    slots = [setup.slots(), setup.slots()]
+    inputs = []
+    for values in slots:
+        message = ckks.encode(values, delta, degree)
+        pairs = ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels], bench.rng)
+        inputs.append(setup.put_pairs(setup.to_eval(pairs)))
+
+    # relinearization key with the factor 2^32 that the tensor leaves on d2
+    rows = ckks.switching_key(ckks.square(setup.secret, degree), setup.secret, primes, roots,
+                              bench.rng, factor=MONT_R)
+    slots_key = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
+    for j, row in enumerate(rows):
+        for t, pair in enumerate(row):
+            for c in range(2):
+                slots_key[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
+                    pair[c], primes[t], setup.forward[t], lanes)
+    key_addr = bench.put_limbs(slots_key, key=True)
+    tensor_addr = setup.constant_limbs(ckks.tensor_constants(primes))
+    rescale_keys = []
+    for level in (prime_count, levels):
+        half, key_rows = ckks.rescale_key(primes[:level])
+        rescale_keys.append((level, half, setup.constant_limbs([v for row in key_rows for v in row])))
+    final = levels - 1
+    output_addr = bench.buffer(2 * final * limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, inputs[0], levels)
+    setup.load_pairs(ctx, 12, inputs[1], levels)
+    ctx.add(cmd.cmult(4, 12, 20, SCRATCH, key_addr, limb_bytes, tensor_addr, limb_bytes))
+    ctx.add(cmd.free(4, cnt=2 * levels - 1))
+    ctx.add(cmd.free(12, cnt=2 * levels - 1))
+    for level, half, rescale_addr in rescale_keys:
+        ctx.add(cmd.rescale(20, 20, SCRATCH, level, rescale_addr, limb_bytes, half))
+        ctx.add(cmd.free(20 + 2 * (level - 1), cnt=1))
+    setup.store_pairs(ctx, 20, output_addr, final)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=900000)
+    bench.compare([(output_addr, 2 * final * limb_bytes)])
+
+    # tensor noise of two fresh ciphertexts, key noise over P and two roundings, over the scale
+    scale = delta * delta / primes[levels - 1]
+    result = setup.read_pairs(output_addr, final)
+    error = setup.decode_error(result, primes[:final], scale, slots[0] * slots[1])
+    fresh = ckks.fresh_bound(degree, setup.weight)
+    switching = degree * (levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1]
+                          + (1 + setup.weight) / 2)
+    bound = ((2 * delta * fresh + fresh * fresh + switching) / primes[levels - 1]
+             + ckks.rescale_bound(degree, setup.weight)) / scale
+    if error > bound:
+        raise ValueError(f"model CMULT decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
     setup.finish(ctx, job_number)
