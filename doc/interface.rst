@@ -1626,6 +1626,8 @@ address and value, every directory word included, for software to write through 
      - command
    * - 0
      - ``CMULT``, CKKS or BFV tensor product with relinearization, before a ``RESCALE`` by P
+   * - 1
+     - ``ROTATE``, automorphism X to X^k with key switching, before a ``RESCALE`` by P
    * - 2
      - ``KEYSWITCH``, hybrid key switching with one prime per digit, before a ``RESCALE`` by P
    * - 3
@@ -1650,9 +1652,9 @@ address and value, every directory word included, for software to write through 
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
    * - 14
      - ``MOD_LOWER`` as BFV modulus switching with rounding
-   * - 1, 11
-     - ``ROTATE`` and ``PACK``, not yet written: their entries are empty
-       and a descriptor naming them faults with ``LMF_FAULT_OPCODE``
+   * - 11
+     - ``PACK``, not yet written: its entry is empty and a descriptor naming it faults with
+       ``LMF_FAULT_OPCODE``
 
 External product
 ~~~~~~~~~~~~~~~~
@@ -2251,7 +2253,7 @@ to the product of the messages at the product of the scales. A CKKS job follows 
 
 The products leave a factor 2^-32 on each d. The tensor constants take it out of d0 and d1, and the
 relinearization key carries a factor 2^32 for d2, so its rows encrypt 2^32 P g_j s^2. V must be 3 to
-7, and P must be below every other prime, because the tensor constants are used as multipliers.
+7.
 
 .. list-table::
    :header-rows: 1
@@ -2293,6 +2295,62 @@ The sequence emits 1 + 7(V - 1) + (V - 1)(6V + 1) + 2 micro-operations (99 for V
      - ``DST`` and ``SRC2`` h3 + 5, ``SRC0`` h0 + 2i + 1, ``SRC1`` h1 + 2i
    * - and ``MUL``, p = 0 and 1
      - ``DST`` h2 + 2i + p, ``SRC0`` h3 + 4 + p, ``SRC1`` h3 + 1
+   * - for j = 0 to V - 2: the digit operations of ``KEYSWITCH``
+     - with h3 for h2, ``SRC0`` of ``NTT_INV`` h3 + 6 + j, and ``MAC`` into h2 + 2t for every digit
+   * - ``FREE``
+     - h3 to h3 + 4
+   * - ``FREE``
+     - h3 + 5 to h3 + 4 + V
+
+Rotation
+~~~~~~~~
+
+``ROTATE`` applies the automorphism X to X^k to a ciphertext of level l and switches the key
+s(X^k) back to s. For CKKS, k = 5^r mod 2N rotates the slots by r, and k = 2N - 1 conjugates
+them. The accumulators over Q and P start at (P c0(X^k), 0), and c1(X^k) is switched with the
+digit loop of ``KEYSWITCH``. A ``RESCALE`` by P with V = l + 1 then returns the rotated ciphertext
+over Q. V must be 3 to 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input of V - 1 limb pairs, evaluation form
+   * - handle base 2 (h2)
+     - output of V limb pairs over Q and P, evaluation form
+   * - handle base 3 (h3)
+     - scratch run of V + 5 handles, with c1(X^k) in h3 + 6 + i. They are unmapped at the end.
+   * - host address 0, stride 0
+     - rotation key for s(X^k), laid out as the key of ``KEYSWITCH``
+   * - host address 1, stride 1
+     - start constants, limb i at ``address + i * stride`` with every word P 2^32 mod q_i for
+       i = 0 to V - 2, then two zero limbs
+   * - immediate 0
+     - the Galois element k, odd and below 2N
+   * - handle bases 1 and 4 to 7, immediate 1
+     - not used
+
+The sequence emits 1 + 5(V - 1) + (V - 1)(6V + 1) + 2 micro-operations (93 for V = 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``KEY_LOAD``
+     - ``DST`` h2 + 2V - 2 (``CNT`` 1), the two zero limbs, ``PIDX`` V - 1
+   * - for i = 0 to V - 2: ``KEY_LOAD``
+     - ``DST`` h3 + 1, start constant i
+   * - and ``AUTO_EVAL``
+     - ``DST`` h3 + 6 + i, ``SRC0`` h0 + 2i + 1, ``IMM`` k
+   * - and ``AUTO_EVAL``
+     - ``DST`` h3 + 4, ``SRC0`` h0 + 2i, ``IMM`` k
+   * - and ``MUL``
+     - ``DST`` h2 + 2i, ``SRC0`` h3 + 4, ``SRC1`` h3 + 1
+   * - and ``SUB``
+     - ``DST`` h2 + 2i + 1, ``SRC0`` and ``SRC1`` h3 + 1
    * - for j = 0 to V - 2: the digit operations of ``KEYSWITCH``
      - with h3 for h2, ``SRC0`` of ``NTT_INV`` h3 + 6 + j, and ``MAC`` into h2 + 2t for every digit
    * - ``FREE``

@@ -280,7 +280,7 @@ def test_expansion():
     for bad, code in ((m.uop("ADD", dst=0, src0=250, cnt=7, logn=10), "HANDLE"),
                       (m.uop("ADD", logn=11), "PARAM"), (m.uop("ADD", logn=10, pidx=1), "PARAM"),
                       (m.uop("JOB_END"), "OPCODE"), (m.uop_descriptor(0x09), "OPCODE"),
-                      (m.procedure(0x11, 1), "OPCODE"), (m.procedure(0x17, 7 + 64), "OPCODE")):
+                      (m.procedure(0x1B, 11), "OPCODE"), (m.procedure(0x17, 7 + 64), "OPCODE")):
         try:
             expander.expand(bad, params, window, window)
             check(f"fault {code}", False)
@@ -448,6 +448,10 @@ def test_ckks_commands():
     ops = expander.expand(m.cmult(2, 10, 20, 40, 0x10000, 4096, 0x80000, 4096), params, window,
                           window)
     check("CMULT emits 1 + 7(V - 1) + (V - 1)(6V + 1) + 2", len(ops) == 1 + 21 + 75 + 2)
+    ops = expander.expand(m.rotate(2, 20, 40, 5, 0x10000, 4096, 0x80000, 4096), params, window,
+                          window)
+    check("ROTATE emits 1 + 5(V - 1) + (V - 1)(6V + 1) + 2", len(ops) == 1 + 15 + 75 + 2)
+    check("ROTATE exponent", {op.imm for op in ops if op.name == "AUTO_EVAL"} == {5})
     ops = expander.expand(m.keyswitch(8, 20, 40, 0x10000, 4096), params, window, window)
     check("key switching emits (V - 1)(6V + 1) + 1", len(ops) == 3 * 25 + 1)
     check("key switching key of digit 2 for prime 3",

@@ -167,6 +167,24 @@ def tensor_constants(primes):
     return [special * MONT_R * MONT_R % q for q in primes[:-1]] + [0, 0]
 
 
+def start_constants(primes):
+    """P 2^32 mod q_i for every prime of Q, then two zero words for P."""
+    special = primes[-1]
+    return [special * MONT_R % q for q in primes[:-1]] + [0, 0]
+
+
+def automorph(coefficients, k, degree):
+    """a(X^k) in Z[X]/(X^N + 1)."""
+    result = [0] * degree
+    for i, a in enumerate(coefficients):
+        power = i * k % (2 * degree)
+        if power < degree:
+            result[power] += a
+        else:
+            result[power - degree] -= a
+    return result
+
+
 def square(secret, degree):
     """s^2 in Z[X]/(X^N + 1)."""
     result = [0] * degree

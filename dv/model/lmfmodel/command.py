@@ -19,6 +19,7 @@ DESC_LOAD = 0x05
 DESC_STORE = 0x06
 DESC_UOP = 0x07
 DESC_CMULT = 0x10
+DESC_ROTATE = 0x11
 DESC_KEYSWITCH = 0x12
 DESC_RESCALE = 0x13
 DESC_MOD_RAISE = 0x14
@@ -226,6 +227,12 @@ def lwe_keyswitch(h_mask, h_acc, h_scratch, first, count, key_addr, key_stride, 
 def cmult(h_a, h_b, h_out, h_scratch, key_addr, key_stride, tensor_addr, tensor_stride, seq=0):
     return procedure(DESC_CMULT, seq, (h_a, h_b, h_out, h_scratch), addr0=key_addr,
                      stride0=key_stride, addr1=tensor_addr, stride1=tensor_stride)
+
+
+def rotate(h_in, h_out, h_scratch, galois, key_addr, key_stride, start_addr, start_stride,
+           seq=1):
+    return procedure(DESC_ROTATE, seq, (h_in, 0, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, addr1=start_addr, stride1=start_stride, imm0=galois)
 
 
 def keyswitch(h_in, h_out, h_scratch, key_addr, key_stride, seq=2):

@@ -376,3 +376,52 @@ def cmult_case(outdir, lanes, pages, degree, prime_count, job_number):
         raise ValueError(f"model CMULT decrypts with error {error:.3g}, bound {bound:.3g}")
     print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
     setup.finish(ctx, job_number)
+
+
+def rotate_case(outdir, lanes, pages, degree, prime_count, steps, job_number):
+    """Slot rotation by steps: ROTATE with k = 5^steps, then RESCALE by the special prime."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x11)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    levels = prime_count - 1
+    limb_bytes = setup.limb_bytes
+    galois = pow(5, steps, 2 * degree)
+    delta = 2.0 ** 30
+    slots = setup.slots()
+    message = ckks.encode(slots, delta, degree)
+    pairs = ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels], bench.rng)
+    input_addr = setup.put_pairs(setup.to_eval(pairs))
+
+    rotated = ckks.automorph(setup.secret, galois, degree)
+    rows = ckks.switching_key(rotated, setup.secret, primes, roots, bench.rng)
+    key_slots = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
+    for j, row in enumerate(rows):
+        for t, pair in enumerate(row):
+            for c in range(2):
+                key_slots[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
+                    pair[c], primes[t], setup.forward[t], lanes)
+    key_addr = bench.put_limbs(key_slots, key=True)
+    start_addr = setup.constant_limbs(ckks.start_constants(primes))
+    half, key_rows = ckks.rescale_key(primes)
+    rescale_addr = setup.constant_limbs([value for row in key_rows for value in row])
+    output_addr = bench.buffer(2 * levels * limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, levels)
+    ctx.add(cmd.rotate(4, 12, SCRATCH, galois, key_addr, limb_bytes, start_addr, limb_bytes))
+    ctx.add(cmd.rescale(12, 12, SCRATCH, prime_count, rescale_addr, limb_bytes, half))
+    setup.store_pairs(ctx, 12, output_addr, levels)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=900000)
+    bench.compare([(output_addr, 2 * levels * limb_bytes)])
+
+    result = setup.read_pairs(output_addr, levels)
+    error = setup.decode_error(result, primes[:levels], delta, np.roll(slots, -steps))
+    switching = degree * (levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1]
+                          + (1 + setup.weight) / 2)
+    bound = (ckks.fresh_bound(degree, setup.weight) + switching) / delta
+    if error > bound:
+        raise ValueError(f"model rotation decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number)
