@@ -2194,7 +2194,8 @@ an automorphism of c1.
 
 P is the last prime of the job's parameter block, so V is the job's prime count and l = V - 1.
 A ciphertext at a lower level is switched in a job whose parameter block lists its own primes
-followed by P. V must be 3 to 7. Digits of more than one prime are not offered, because their base
+followed by P. V must be 3 to 7, because digit 0 has its own loop and the key rows of a digit must
+fit the 14 limbs that the operand expression steps over. Digits of more than one prime are not offered, because their base
 conversion needs one constant per source and target prime, which no ``CNST`` source gives.
 
 .. list-table::
@@ -2252,8 +2253,8 @@ to the product of the messages at the product of the scales. A CKKS job follows 
 ``RESCALE`` by q_(l-1).
 
 The products leave a factor 2^-32 on each d. The tensor constants take it out of d0 and d1, and the
-relinearization key carries a factor 2^32 for d2, so its rows encrypt 2^32 P g_j s^2. V must be 3 to
-7.
+relinearization key carries a factor 2^32 for d2, so its rows encrypt 2^32 P g_j s^2. V must be 2 to
+7, so that the key rows of a digit fit the 14 limbs that the operand expression steps over.
 
 .. list-table::
    :header-rows: 1
@@ -2309,7 +2310,7 @@ Rotation
 s(X^k) back to s. For CKKS, k = 5^r mod 2N rotates the slots by r, and k = 2N - 1 conjugates
 them. The accumulators over Q and P start at (P c0(X^k), 0), and c1(X^k) is switched with the
 digit loop of ``KEYSWITCH``. A ``RESCALE`` by P with V = l + 1 then returns the rotated ciphertext
-over Q. V must be 3 to 7.
+over Q. V must be 2 to 7, as for ``CMULT``.
 
 .. list-table::
    :header-rows: 1
