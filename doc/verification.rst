@@ -66,9 +66,11 @@ The model is checked by ``python3 dv/model/selftest.py`` before it is trusted:
 Each top-level test of a TFHE command also decrypts the model's result before the block is held to
 it. Each test of a CKKS command first checks the model's result against the same operation done
 directly on the integers (round(c / q) of the CRT value for a rescale, the centred lift for a raise),
-then decrypts and decodes it. The slot error must stay below the bound of the CKKS paper (Cheon, Kim,
-Kim and Song, "Homomorphic Encryption for Arithmetic of Approximate Numbers", 2017) for fresh noise
-divided by the dropped primes plus one rescale term per step, both divided by the scale.
+then decrypts and decodes it. The slot error must stay below a bound built from the fresh-encryption
+and rescaling bounds of the CKKS paper (Cheon, Kim, Kim and Song, "Homomorphic Encryption for
+Arithmetic of Approximate Numbers", 2017), divided by the scale. After key switching we add N times
+the coefficient bound of the switch, which is l N q 6 sigma / P for the key noise plus
+(1 + |s|_1) / 2 for the rounding.
 
 Arithmetic that the interface specification does not yet give is taken from the opcode comments of
 the shared definitions and may change with it: ``EXTRACT`` writes the mask of sample ``IMM`` of
@@ -264,6 +266,47 @@ follows the common test convention.
        indices 0 to 2 and N - 2 and N - 1 in two commands to n = N / 4 (l = 3 at N = 1,024, l = 2
        at N = 2,048), STORE. The model's result decrypts under the small key to the body minus the
        switched part of the inner product. Needs ``MAC_BROADCAST``.
+     - Verilator
+   * - ``top_rescale_1024``, ``top_rescale_4096``
+     - 16, 512 and 16, 1,024
+     - LOAD of a CKKS ciphertext of 4 primes (N = 1,024) or 3 primes (N = 4,096) in evaluation form,
+       ``RESCALE`` in place twice or once, each followed by a FREE of the dropped pair, STORE. The
+       model's result equals round(c / q) done on the integers and decodes within the bound. The
+       4,096-point job declares all 1,024 pages.
+     - Verilator
+   * - ``top_mod_lower_1024``, ``top_mod_lower_4096``
+     - 16, 512 and 16, 1,024
+     - ``MOD_LOWER`` of a 3-prime ciphertext to 2 primes into a new run, FREE of the input, STORE;
+       the pairs are the input's and decode within the bound
+     - Verilator
+   * - ``top_mod_raise_1024``, ``top_mod_raise_4096``
+     - 16, 512 and 16, 1,024
+     - ``MOD_RAISE`` of a ciphertext of prime 0 to 3 primes into a new run, STORE. The model's result
+       equals the centred lift done directly, and its phase modulo q_0 decodes within the bound.
+     - Verilator
+   * - ``top_bfv_mod_switch_1024``, ``top_bfv_mod_switch_4096``
+     - 16, 512 and 16, 1,024
+     - LOAD of a 3-prime BFV ciphertext with plaintext modulus 65,537, ``MOD_LOWER`` through
+       sequence 14 in place, FREE of the dropped pair, STORE. The model's result equals round(c / q)
+       done on the integers and decrypts to the plaintext.
+     - Verilator
+   * - ``top_keyswitch_1024``, ``top_keyswitch_4096``
+     - 16, 512 and 16, 2,048
+     - LOAD of a random d over 3 primes (N = 1,024) or 2 primes (N = 4,096), ``KEYSWITCH`` with a
+       relinearization key (s' = s^2) over those primes and P, ``RESCALE`` by P, STORE. The model's
+       result decrypts to d s^2 within the key noise over P plus the rounding.
+     - Verilator
+   * - ``top_cmult_1024``, ``top_cmult_4096``
+     - 16, 512 and 16, 2,048
+     - LOAD of two CKKS ciphertexts at scale 2^30 over 3 primes (N = 1,024) or 2 primes
+       (N = 4,096), ``CMULT``, ``RESCALE`` by P, ``RESCALE`` by the last prime of Q, STORE. The
+       model's result decodes to the product of the slots within the bound.
+     - Verilator
+   * - ``top_rotate_1024``, ``top_rotate_4096``
+     - 16, 512 and 16, 2,048
+     - ``ROTATE`` by 3 slots (N = 1,024, 3 primes) or 1 slot (N = 4,096, 2 primes) with its key
+       for s(X^k), ``RESCALE`` by P, STORE. The model's result decodes to the rotated slots within
+       the bound.
      - Verilator
    * - ``top_sequence_fault``
      - 16, 512
@@ -466,6 +509,48 @@ A few figures from these runs:
      - 174,487
      - fail: the first case gives its fault record, and after the second the context stays in KILL
        with no record
+   * - ``top_rescale_1024``
+     - 23,209
+     - pass
+   * - ``top_rescale_4096``
+     - 37,227
+     - pass
+   * - ``top_mod_lower_1024``
+     - 8,785
+     - pass
+   * - ``top_mod_lower_4096``
+     - 13,139
+     - pass
+   * - ``top_mod_raise_1024``
+     - 15,045
+     - pass
+   * - ``top_mod_raise_4096``
+     - 38,452
+     - pass
+   * - ``top_bfv_mod_switch_1024``
+     - 14,754
+     - pass
+   * - ``top_bfv_mod_switch_4096``
+     - 37,227
+     - pass
+   * - ``top_keyswitch_1024``
+     - 37,378
+     - pass
+   * - ``top_keyswitch_4096``
+     - 71,874
+     - pass
+   * - ``top_cmult_1024``
+     - 48,761
+     - pass
+   * - ``top_cmult_4096``
+     - 98,241
+     - pass
+   * - ``top_rotate_1024``
+     - 43,221
+     - pass
+   * - ``top_rotate_4096``
+     - 80,425
+     - pass
    * - ``top_retry_inplace``
      - 19,468
      - pass
@@ -509,6 +594,8 @@ A few figures from these runs:
 The rows from ``top_cmux_1024`` to ``top_sequence_fault`` were run from one Verilator build of the
 harness at 16 lanes and 512 pages, which these tests share, with each test's case directory given by
 ``+casedir``.
+The CKKS and BFV rows from ``top_rescale_1024`` to ``top_rotate_4096`` were run from the shared
+builds at 16 lanes and 512, 1,024 and 2,048 pages, as the test list gives for each.
 
 Icarus runs the whole block at about 20 cycles a second, so every top-level test names Verilator only
 in its ``sims`` file. The script interpreter and the record and image checks were also brought up in
