@@ -1627,6 +1627,18 @@ address and value, every directory word included, for software to write through 
 
    * - ``SEQ``
      - command
+   * - 0
+     - ``CMULT``, CKKS or BFV tensor product with relinearization, before a ``RESCALE`` by P
+   * - 1
+     - ``ROTATE``, automorphism X to X^k with key switching, before a ``RESCALE`` by P
+   * - 2
+     - ``KEYSWITCH``, hybrid key switching with one prime per digit, before a ``RESCALE`` by P
+   * - 3
+     - ``RESCALE``, CKKS rescale by the last prime
+   * - 4
+     - ``MOD_RAISE``, CKKS modulus raising from prime 0 to every prime of the job
+   * - 5
+     - ``MOD_LOWER``, CKKS level drop
    * - 6
      - ``CMUX``, TFHE CMUX for k = 1
    * - 7
@@ -1641,9 +1653,10 @@ address and value, every directory word included, for software to write through 
      - ``BLIND_ROTATE`` with l = 3 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
    * - 13
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
-   * - 0 to 5, 11
-     - the other procedure commands in opcode order (``CMULT`` at 0 to ``PACK`` at 11), not yet
-       written: their entries are empty and a descriptor naming them faults with
+   * - 14
+     - ``MOD_LOWER`` as BFV modulus switching with rounding
+   * - 11
+     - ``PACK``, not yet written: its entry is empty and a descriptor naming it faults with
        ``LMF_FAULT_OPCODE``
 
 External product
@@ -2003,3 +2016,348 @@ that every lane needs. We propose one arithmetic opcode for it.
   The multiplier and adder checks are those of ``MAC``.
 
 Until the opcode exists, the expander treats it as unknown and faults with ``LMF_FAULT_OPCODE``.
+
+CKKS ciphertexts
+~~~~~~~~~~~~~~~~
+
+The CKKS commands work on a ciphertext (c0, c1) that decrypts as c0 + c1 s modulo Q, the product of
+the primes of its level. A ciphertext of level V is held as V limb pairs in evaluation form, prime by
+prime in the order of the parameter block: c0 mod q_i in handle h + 2i and c1 mod q_i in h + 2i + 1.
+The pair of one prime is one run of two limbs, so every limb operation of these sequences carries
+both polynomials.
+
+An output run must either equal the input run or not overlap it, and must not overlap a scratch
+run. Rescale and modulus raise need
+per-prime constants that no ``CNST`` source gives, so they read them from a small key table of
+constant limbs (every word of a limb equal) that software writes once per parameter set.
+
+Rescale
+~~~~~~~
+
+``RESCALE`` divides a ciphertext of level V by its last prime q_l = q_(V-1) and drops that prime.
+Every coefficient c of c0 and c1, taken as an integer modulo Q, becomes round(c / q_l), computed
+exactly as (c - r) / q_l with r the centred remainder of c modulo q_l, in ``[-h, h]`` for
+h = floor(q_l / 2). The scale of the message is divided by q_l, and the rounding adds at most 1/2
+to each coefficient.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input of V limb pairs, evaluation form, not changed unless h1 equals h0
+   * - handle base 1 (h1)
+     - output of V - 1 limb pairs, evaluation form. It may equal h0, and the last input pair is then
+       left for software to free.
+   * - handle base 2 (h2)
+     - scratch run of 6 handles, unmapped at the end
+   * - host address 0, stride 0
+     - rescale key. Row i, for i = 0 to V - 2, holds limb 0 at ``address + 2i * stride`` with every
+       word -h 2^32 mod q_i, and limb 1 at ``address + (2i + 1) * stride`` with every word
+       q_l^-1 mod q_i.
+   * - immediate 0
+     - h = floor(q_l / 2)
+   * - immediate 1
+     - bits [23:16] V, 2 to P
+   * - handle bases 3 to 7, host address 1, stride 1
+     - not used
+
+The key rows depend on the dropped prime, so software keeps one table per level. The sequence first
+forms u = [h - c]_(q_l) in coefficient form, so that u - h is the centred remainder with its sign
+changed. For every other prime q_i it lifts u with ``BCONV``, which multiplies by 2^64 mod q_i and
+leaves a factor 2^32, adds the key limb -h 2^32, transforms, adds c 2^32 and multiplies by
+q_l^-1 2^-32. It emits 8V - 4 micro-operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``NTT_INV``
+     - ``DST`` h2 (``CNT`` 1), ``SRC0`` h0 + 2V - 2, ``PIDX`` V - 1
+   * - ``NEG``
+     - ``DST`` and ``SRC0`` h2 (``CNT`` 1), ``PIDX`` V - 1
+   * - ``SADD``
+     - ``DST`` and ``SRC0`` h2 (``CNT`` 1), ``CNST`` immediate 0, ``PIDX`` V - 1
+   * - for i = 0 to V - 2: ``KEY_LOAD``
+     - ``DST`` h2 + 2 (``CNT`` 1), key row i, ``PIDX`` i
+   * - and ``BCONV``, p = 0 and 1
+     - ``DST`` h2 + 4 + p, ``SRC0`` h2 + p, ``SRC2`` h2 + 2, ``IMM`` V - 1, ``CNST`` 2^64 mod q_i
+   * - and ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h2 + 4 (``CNT`` 1)
+   * - and ``SMUL``
+     - ``DST`` h1 + 2i, ``SRC0`` h0 + 2i (``CNT`` 1), ``CNST`` 2^64 mod q_i
+   * - and ``ADD``
+     - ``DST`` and ``SRC0`` h1 + 2i, ``SRC1`` h2 + 4 (``CNT`` 1)
+   * - and ``MUL``, p = 0 and 1
+     - ``DST`` and ``SRC0`` h1 + 2i + p, ``SRC1`` h2 + 3
+   * - ``FREE``
+     - h2 to h2 + 5
+
+The limb operations of row i have ``PIDX`` i. A loop count of zero (V = 1) faults with
+``LMF_FAULT_PARAM``, and V above P faults with ``LMF_FAULT_PARAM`` at the first operation on prime
+V - 1.
+
+Modulus lowering
+~~~~~~~~~~~~~~~~
+
+``MOD_LOWER`` drops the primes of a ciphertext above level V, the CKKS level drop. The message and its
+scale are unchanged, because c0 + c1 s modulo the smaller modulus still holds m + e. It copies the
+pairs of primes 0 to V - 1 from h0 to h1 with one ``COPY`` per prime (``CNT`` 1, ``PIDX`` i), V
+micro-operations in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input, at least V limb pairs, evaluation form
+   * - handle base 1 (h1)
+     - output of V limb pairs. It may equal h0, and the pairs above V are then left for software to
+       free.
+   * - immediate 1
+     - bits [23:16] V, 1 to P
+   * - other operands
+     - not used
+
+BFV modulus switching
+~~~~~~~~~~~~~~~~~~~~~
+
+A ``MOD_LOWER`` descriptor naming sequence 14 switches a BFV ciphertext from Q to Q / q_l by
+round(c / q_l), with q_l the last prime of its level. Over RNS this is exactly the arithmetic of
+``RESCALE``, so the sequence is that of the rescale section with the same operands, key rows and
+operation table. The plaintext scale floor(Q / t) becomes about floor(Q / (q_l t)), and the noise
+becomes the old noise divided by q_l plus the rounding, at most (1 + |s|_1) / 2 per coefficient.
+
+Modulus raising
+~~~~~~~~~~~~~~~
+
+``MOD_RAISE`` lifts a ciphertext of level 1 (prime q_0 alone) to every prime of the job, as the first
+step of CKKS bootstrapping. Each coefficient is brought to coefficient form, lifted to its centred
+representative in ``[-h, h]`` for h = floor(q_0 / 2), reduced modulo every prime and transformed. The
+result decrypts modulo Q to m + e + q_0 I for a small integer polynomial I, with each coefficient of
+I at most (1 + |s|_1) / 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input pair of prime 0, evaluation form
+   * - handle base 1 (h1)
+     - output of P limb pairs, evaluation form. It may equal h0.
+   * - handle base 2 (h2)
+     - scratch run of 3 handles, unmapped at the end
+   * - host address 0, stride 0
+     - raise key, limb i at ``address + i * stride`` with every word -h 2^32 mod q_i, for i = 0 to
+       P - 1
+   * - immediate 0
+     - h = floor(q_0 / 2)
+   * - immediate 1
+     - the value 1, taken as ``CNST`` by the ``SMUL`` that removes the factor 2^32 left by ``BCONV``
+   * - handle bases 3 to 7, host address 1, stride 1
+     - not used
+
+The sequence emits 5P + 3 micro-operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``NTT_INV``
+     - ``DST`` h2 (``CNT`` 1), ``SRC0`` h0, ``PIDX`` 0
+   * - ``SADD``
+     - ``DST`` and ``SRC0`` h2 (``CNT`` 1), ``CNST`` immediate 0, ``PIDX`` 0
+   * - for i = 0 to P - 1: ``KEY_LOAD``
+     - ``DST`` h2 + 2, key limb i, ``PIDX`` i
+   * - and ``BCONV``, p = 0 and 1
+     - ``DST`` h1 + 2i + p, ``SRC0`` h2 + p, ``SRC2`` h2 + 2, ``IMM`` 0, ``CNST`` 2^64 mod q_i
+   * - and ``SMUL``
+     - ``DST`` and ``SRC0`` h1 + 2i (``CNT`` 1), ``CNST`` immediate 1
+   * - and ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h1 + 2i (``CNT`` 1)
+   * - ``FREE``
+     - h2 to h2 + 2
+
+Key switching
+~~~~~~~~~~~~~
+
+``KEYSWITCH`` is hybrid RNS key switching of one polynomial d, with one prime per digit
+(dnum = l digits for a ciphertext of level l) and one special prime P. It returns the pair
+(sum of d_j k0_j, sum of d_j k1_j) over Q P, where d_j is the residue of d modulo q_j lifted to
+every prime and (k0_j, k1_j) encrypts P g_j s' under s, with g_j = (Q / q_j) [(Q / q_j)^-1]_(q_j).
+A ``RESCALE`` by P with V = l + 1 then finishes the switch (the ModDown step), and its result
+decrypts under s to d s' plus the key noise divided by P and the rounding of the rescale.
+Relinearization is the case s' = s^2, and a rotation by X to X^k is the case s' = s(X^k) after
+an automorphism of c1.
+
+P is the last prime of the job's parameter block, so V is the job's prime count and l = V - 1.
+A ciphertext at a lower level is switched in a job whose parameter block lists its own primes
+followed by P. V must be 3 to 7, because digit 0 has its own loop and the key rows of a digit must
+fit the 14 limbs that the operand expression steps over. Digits of more than one prime are not offered, because their base
+conversion needs one constant per source and target prime, which no ``CNST`` source gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input d, one limb per prime of Q in h0 + i, evaluation form
+   * - handle base 1 (h1)
+     - output of V limb pairs over Q and P, evaluation form
+   * - handle base 2 (h2)
+     - scratch run of 6 handles, unmapped at the end
+   * - host address 0, stride 0
+     - key, k0 and k1 of digit j for prime t at ``address + (14j + 2t) * stride`` and the next
+       stride, in evaluation form and not in Montgomery form
+   * - other operands
+     - not used
+
+The digit is lifted by ``BCONV`` onto a zero limb, which leaves a factor 2^32, and the multiply by
+the key takes it out again. The sequence emits (V - 1)(6V + 1) + 1 micro-operations (76 for V = 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - for j = 0 to V - 2: ``NTT_INV``
+     - ``DST`` h2, ``SRC0`` h0 + j, ``PIDX`` j
+   * - and for t = 0 to V - 1: ``KEY_LOAD``
+     - ``DST`` h2 + 1 (``CNT`` 1), key of digit j for prime t
+   * - and ``SUB``
+     - ``DST`` h2 + 3, ``SRC0`` and ``SRC1`` h2 + 1 (a zero limb of prime t)
+   * - and ``BCONV``
+     - ``DST`` h2 + 4, ``SRC0`` h2, ``SRC2`` h2 + 3, ``IMM`` j, ``CNST`` 2^64 mod q_t
+   * - and ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h2 + 4
+   * - and ``COPY``
+     - ``DST`` h2 + 5, ``SRC0`` h2 + 4
+   * - and ``MUL`` for j = 0, ``MAC`` after
+     - ``DST`` h1 + 2t (``CNT`` 1), ``SRC0`` h2 + 4, ``SRC1`` h2 + 1, ``SRC2`` h1 + 2t for ``MAC``
+   * - ``FREE``
+     - h2 to h2 + 5
+
+The limb operations for prime t have ``PIDX`` t.
+
+Ciphertext multiplication
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CMULT`` multiplies two ciphertexts (c0, c1) and (c0', c1') of level l and relinearizes the product
+with the key switching of the previous section. It forms d0 = c0 c0', d1 = c0 c1' + c1 c0' and
+d2 = c1 c1', starts the accumulators over Q and P at P d0 and P d1, and adds the key switch of d2.
+A ``RESCALE`` by P with V = l + 1 then returns (d0, d1) plus the switched d2 over Q, which decrypts
+to the product of the messages at the product of the scales. A CKKS job follows it with the usual
+``RESCALE`` by q_(l-1).
+
+The products leave a factor 2^-32 on each d. The tensor constants take it out of d0 and d1, and the
+relinearization key carries a factor 2^32 for d2, so its rows encrypt 2^32 P g_j s^2. V must be 2 to
+7, so that the key rows of a digit fit the 14 limbs that the operand expression steps over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle bases 0 and 1 (h0, h1)
+     - inputs of V - 1 limb pairs each, evaluation form
+   * - handle base 2 (h2)
+     - output of V limb pairs over Q and P, evaluation form
+   * - handle base 3 (h3)
+     - scratch run of V + 5 handles, with d2 in h3 + 6 + i. They are unmapped at the end.
+   * - host address 0, stride 0
+     - relinearization key, laid out as the key of ``KEYSWITCH``
+   * - host address 1, stride 1
+     - tensor constants, limb i at ``address + i * stride`` with every word P 2^64 mod q_i for
+       i = 0 to V - 2, then two zero limbs
+   * - other operands
+     - not used
+
+The sequence emits 1 + 7(V - 1) + (V - 1)(6V + 1) + 2 micro-operations (99 for V = 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``KEY_LOAD``
+     - ``DST`` h2 + 2V - 2 (``CNT`` 1), the two zero limbs, ``PIDX`` V - 1
+   * - for i = 0 to V - 2: ``KEY_LOAD``
+     - ``DST`` h3 + 1, tensor constant i
+   * - and ``MUL``
+     - ``DST`` h3 + 6 + i, ``SRC0`` h0 + 2i + 1, ``SRC1`` h1 + 2i + 1
+   * - and ``MUL``
+     - ``DST`` h3 + 4, ``SRC0`` h0 + 2i, ``SRC1`` h1 + 2i
+   * - and ``MUL``
+     - ``DST`` h3 + 5, ``SRC0`` h0 + 2i, ``SRC1`` h1 + 2i + 1
+   * - and ``MAC``
+     - ``DST`` and ``SRC2`` h3 + 5, ``SRC0`` h0 + 2i + 1, ``SRC1`` h1 + 2i
+   * - and ``MUL``, p = 0 and 1
+     - ``DST`` h2 + 2i + p, ``SRC0`` h3 + 4 + p, ``SRC1`` h3 + 1
+   * - for j = 0 to V - 2: the digit operations of ``KEYSWITCH``
+     - with h3 for h2, ``SRC0`` of ``NTT_INV`` h3 + 6 + j, and ``MAC`` into h2 + 2t for every digit
+   * - ``FREE``
+     - h3 to h3 + 4
+   * - ``FREE``
+     - h3 + 5 to h3 + 4 + V
+
+Rotation
+~~~~~~~~
+
+``ROTATE`` applies the automorphism X to X^k to a ciphertext of level l and switches the key
+s(X^k) back to s. For CKKS, k = 5^r mod 2N rotates the slots by r, and k = 2N - 1 conjugates
+them. The accumulators over Q and P start at (P c0(X^k), 0), and c1(X^k) is switched with the
+digit loop of ``KEYSWITCH``. A ``RESCALE`` by P with V = l + 1 then returns the rotated ciphertext
+over Q. V must be 2 to 7, as for ``CMULT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - input of V - 1 limb pairs, evaluation form
+   * - handle base 2 (h2)
+     - output of V limb pairs over Q and P, evaluation form
+   * - handle base 3 (h3)
+     - scratch run of V + 5 handles, with c1(X^k) in h3 + 6 + i. They are unmapped at the end.
+   * - host address 0, stride 0
+     - rotation key for s(X^k), laid out as the key of ``KEYSWITCH``
+   * - host address 1, stride 1
+     - start constants, limb i at ``address + i * stride`` with every word P 2^32 mod q_i for
+       i = 0 to V - 2, then two zero limbs
+   * - immediate 0
+     - the Galois element k, odd and below 2N
+   * - handle bases 1 and 4 to 7, immediate 1
+     - not used
+
+The sequence emits 1 + 5(V - 1) + (V - 1)(6V + 1) + 2 micro-operations (93 for V = 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``KEY_LOAD``
+     - ``DST`` h2 + 2V - 2 (``CNT`` 1), the two zero limbs, ``PIDX`` V - 1
+   * - for i = 0 to V - 2: ``KEY_LOAD``
+     - ``DST`` h3 + 1, start constant i
+   * - and ``AUTO_EVAL``
+     - ``DST`` h3 + 6 + i, ``SRC0`` h0 + 2i + 1, ``IMM`` k
+   * - and ``AUTO_EVAL``
+     - ``DST`` h3 + 4, ``SRC0`` h0 + 2i, ``IMM`` k
+   * - and ``MUL``
+     - ``DST`` h2 + 2i, ``SRC0`` h3 + 4, ``SRC1`` h3 + 1
+   * - and ``SUB``
+     - ``DST`` h2 + 2i + 1, ``SRC0`` and ``SRC1`` h3 + 1
+   * - for j = 0 to V - 2: the digit operations of ``KEYSWITCH``
+     - with h3 for h2, ``SRC0`` of ``NTT_INV`` h3 + 6 + j, and ``MAC`` into h2 + 2t for every digit
+   * - ``FREE``
+     - h3 to h3 + 4
+   * - ``FREE``
+     - h3 + 5 to h3 + 4 + V

@@ -1,0 +1,427 @@
+import math
+
+import numpy as np
+
+import lmfmodel as m
+from lmfmodel import bench as b
+from lmfmodel import ckks
+from lmfmodel import command as cmd
+from lmfmodel.arith import MONT_R
+from lmfmodel.twiddle import intt_from_table, ntt_from_table, twiddle_table
+
+SCRATCH = 64
+
+
+class Setup:
+    def __init__(self, outdir, lanes, pages, degree, prime_count, seed):
+        self.bench = b.Bench(outdir, lanes, pages, seed=seed)
+        self.degree = degree
+        self.lanes = lanes
+        self.limb_bytes = 4 * degree
+        self.primes = m.ntt_primes(31, degree, count=prime_count)
+        self.roots = [m.primitive_root_2n(q, degree) for q in self.primes]
+        bench = self.bench
+        bench.start(microcode=True)
+        bench.line("latency data 8 160")
+        bench.line("pressure data 70 60 70 60 60")
+        bench.line("latency key 8 240")
+        bench.line("pressure key 0 0 60 50 0")
+        entries = [bench.prime(q, psi, degree) for q, psi in zip(self.primes, self.roots)]
+        self.params = cmd.ParamSet(degree.bit_length() - 1, entries)
+        self.forward = [twiddle_table(q, degree, psi, lanes)
+                        for q, psi in zip(self.primes, self.roots)]
+        self.inverse = [twiddle_table(q, degree, psi, lanes, True)
+                        for q, psi in zip(self.primes, self.roots)]
+        self.secret = ckks.secret_key(bench.rng, degree)
+        self.weight = sum(1 for x in self.secret if x)
+
+    def slots(self):
+        rng = self.bench.rng
+        half = self.degree // 2
+        return rng.uniform(-1, 1, half) + 1j * rng.uniform(-1, 1, half)
+
+    def to_eval(self, pairs):
+        return [tuple(ntt_from_table(limb, self.primes[i], self.forward[i], self.lanes)
+                      for limb in pair) for i, pair in enumerate(pairs)]
+
+    def to_coef(self, pairs):
+        return [tuple(intt_from_table(limb, self.primes[i], self.inverse[i], self.lanes)
+                      for limb in pair) for i, pair in enumerate(pairs)]
+
+    def put_pairs(self, pairs):
+        return self.bench.put_limbs([limb for pair in pairs for limb in pair])
+
+    def load_pairs(self, ctx, handle, address, count):
+        for i in range(count):
+            ctx.add(cmd.load(handle + 2 * i, address + 2 * i * self.limb_bytes, self.params.logn,
+                             cnt=1, stride=self.limb_bytes, pidx=i))
+
+    def store_pairs(self, ctx, handle, address, count):
+        for i in range(count):
+            ctx.add(cmd.store(handle + 2 * i, address + 2 * i * self.limb_bytes, self.params.logn,
+                              cnt=1, stride=self.limb_bytes, pidx=i))
+
+    def read_pairs(self, address, count):
+        words = self.bench.data.read_words(address, 2 * count * self.degree)
+        words = words.reshape(count, 2, self.degree)
+        return [(words[i, 0], words[i, 1]) for i in range(count)]
+
+    def constant_limbs(self, values):
+        limbs = [np.full(self.degree, value, dtype=np.uint64) for value in values]
+        return self.bench.put_limbs(limbs, key=True)
+
+    def decode_error(self, pairs, primes, scale, slots):
+        """Largest slot error of the decrypted pairs, given in evaluation form."""
+        coefficients = self.to_coef(pairs)
+        values = ckks.phase(coefficients, self.secret, primes, self.roots[:len(primes)])
+        return float(np.abs(ckks.decode(values, scale, self.degree) - slots).max())
+
+    def finish(self, ctx, job_number):
+        bench = self.bench
+        bench.read(ctx.reg("CTX_STATUS"), b.STATE["IDLE"], 0xFF0F)
+        bench.read(ctx.reg("JOB_NUMBER"), job_number)
+        bench.read(ctx.reg("RING_HEAD"), ctx.tail)
+        bench.read(b.ERRLOG_STATUS, 0)
+        bench.line("idle data 16 2000")
+        bench.read(b.STATUS, b.STATUS_INIT_DONE | b.STATUS_IDLE)
+        bench.save()
+
+
+def _same(what, seen, expected):
+    for i, (pair, other) in enumerate(zip(seen, expected)):
+        for poly in range(2):
+            if not np.array_equal(pair[poly], other[poly]):
+                raise ValueError(f"model {what} differs from the direct computation in prime {i}")
+
+
+def rescale_case(outdir, lanes, pages, degree, prime_count, steps, job_number):
+    """Encrypt at the full modulus with scale delta times the dropped primes, then rescale steps
+    times in place."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x13)
+    bench, primes, logn = setup.bench, setup.primes, setup.params.logn
+    delta = 2.0 ** 26
+    scale = delta * math.prod(primes[prime_count - steps:])
+    slots = setup.slots()
+    message = ckks.encode(slots, scale, degree)
+    pairs = setup.to_eval(ckks.encrypt(message, setup.secret, primes, setup.roots, bench.rng))
+    input_addr = setup.put_pairs(pairs)
+
+    # one key table per level, since every row depends on the prime dropped
+    keys = []
+    for level in range(prime_count, prime_count - steps, -1):
+        half, rows = ckks.rescale_key(primes[:level])
+        keys.append((level, half, setup.constant_limbs([value for row in rows for value in row])))
+    final = prime_count - steps
+    output_addr = bench.buffer(2 * final * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, prime_count)
+    for level, half, key_addr in keys:
+        ctx.add(cmd.rescale(4, 4, SCRATCH, level, key_addr, setup.limb_bytes, half))
+        ctx.add(cmd.free(4 + 2 * (level - 1), cnt=1))
+    setup.store_pairs(ctx, 4, output_addr, final)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=400000)
+    bench.compare([(output_addr, 2 * final * setup.limb_bytes)])
+
+    # independent result: round(c / q) on the integers, step by step
+    expected = setup.to_coef(pairs)
+    for level in range(prime_count, final, -1):
+        expected = ckks.rescale_exact(expected, primes[:level])
+    result = setup.read_pairs(output_addr, final)
+    _same("rescale", result, setup.to_eval(expected))
+
+    error = setup.decode_error(result, primes[:final], delta, slots)
+    bound = (ckks.fresh_bound(degree, setup.weight) / scale * delta
+             + steps * ckks.rescale_bound(degree, setup.weight)) / delta
+    if error > bound:
+        raise ValueError(f"model rescale decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number)
+
+
+def mod_lower_case(outdir, lanes, pages, degree, prime_count, kept, job_number):
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x15)
+    bench, primes = setup.bench, setup.primes
+    delta = 2.0 ** 30
+    slots = setup.slots()
+    message = ckks.encode(slots, delta, degree)
+    pairs = setup.to_eval(ckks.encrypt(message, setup.secret, primes, setup.roots, bench.rng))
+    input_addr = setup.put_pairs(pairs)
+    output_addr = bench.buffer(2 * kept * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, prime_count)
+    ctx.add(cmd.mod_lower(4, 4 + 2 * prime_count, kept))
+    ctx.add(cmd.free(4, cnt=2 * prime_count - 1))
+    setup.store_pairs(ctx, 4 + 2 * prime_count, output_addr, kept)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=200000)
+    bench.compare([(output_addr, 2 * kept * setup.limb_bytes)])
+
+    result = setup.read_pairs(output_addr, kept)
+    _same("modulus lowering", result, pairs[:kept])
+    error = setup.decode_error(result, primes[:kept], delta, slots)
+    bound = ckks.fresh_bound(degree, setup.weight) / delta
+    if error > bound:
+        raise ValueError(f"model modulus lowering decrypts with error {error:.3g}, "
+                         f"bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number)
+
+
+def mod_raise_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """A ciphertext of prime 0 alone, lifted to every prime of the job."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x14)
+    bench, primes = setup.bench, setup.primes
+    q0 = primes[0]
+    delta = 2.0 ** 20
+    slots = setup.slots()
+    message = ckks.encode(slots, delta, degree)
+    level0 = ckks.encrypt(message, setup.secret, primes[:1], setup.roots[:1], bench.rng)
+    input_addr = setup.put_pairs(setup.to_eval(level0))
+    half, key_values = ckks.raise_key(q0, primes)
+    key_addr = setup.constant_limbs(key_values)
+    output_addr = bench.buffer(2 * prime_count * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, 1)
+    ctx.add(cmd.mod_raise(4, 8, SCRATCH, key_addr, setup.limb_bytes, half))
+    setup.store_pairs(ctx, 8, output_addr, prime_count)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=300000)
+    bench.compare([(output_addr, 2 * prime_count * setup.limb_bytes)])
+
+    result = setup.read_pairs(output_addr, prime_count)
+    _same("modulus raising", result, setup.to_eval(ckks.lift_exact(level0[0], q0, primes)))
+
+    # The phase modulo Q is the phase modulo q0 plus q0 I, with I no larger than (1 + |s|_1) / 2.
+    values = ckks.phase(setup.to_coef(result), setup.secret, primes, setup.roots)
+    small = ckks.centred([v % q0 for v in values], q0)
+    overflow = max(abs(v - s) // q0 for v, s in zip(values, small))
+    if overflow > (1 + setup.weight) // 2 + 1:
+        raise ValueError(f"model modulus raising leaves a multiple {overflow} of q0")
+    error = float(np.abs(ckks.decode(small, delta, degree) - slots).max())
+    bound = ckks.fresh_bound(degree, setup.weight) / delta
+    if error > bound:
+        raise ValueError(f"model modulus raising decrypts with error {error:.3g}, "
+                         f"bound {bound:.3g}")
+    print(f"peak {job.peak} pages, multiple of q0 up to {overflow}, slot error {error:.3g}, "
+          f"bound {bound:.3g}")
+    setup.finish(ctx, job_number)
+
+
+def keyswitch_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """Relinearization key switching of a random d from s^2 to s: KEYSWITCH over Q and the special
+    prime, then RESCALE by the special prime."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x12)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    levels = prime_count - 1
+    limb_bytes = setup.limb_bytes
+    rng = bench.rng
+    square = ckks.square(setup.secret, degree)
+    coefficients = [rng.integers(0, q, size=degree, dtype=np.uint64) for q in primes[:levels]]
+    d_eval = [ntt_from_table(limb, primes[i], setup.forward[i], lanes)
+              for i, limb in enumerate(coefficients)]
+    input_addr = bench.put_limbs(d_eval)
+
+    # key rows placed at 14j + 2t so that one operand expression reaches them
+    rows = ckks.switching_key(square, setup.secret, primes, roots, rng)
+    slots = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
+    for j, row in enumerate(rows):
+        for t, pair in enumerate(row):
+            for c in range(2):
+                slots[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
+                    pair[c], primes[t], setup.forward[t], lanes)
+    key_addr = bench.put_limbs(slots, key=True)
+    half, rescale_rows = ckks.rescale_key(primes)
+    rescale_addr = setup.constant_limbs([value for row in rescale_rows for value in row])
+    output_addr = bench.buffer(2 * levels * limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    for i in range(levels):
+        ctx.add(cmd.load(4 + i, input_addr + i * limb_bytes, setup.params.logn, pidx=i))
+    ctx.add(cmd.keyswitch(4, 8, SCRATCH, key_addr, limb_bytes))
+    ctx.add(cmd.rescale(8, 8, SCRATCH, prime_count, rescale_addr, limb_bytes, half))
+    setup.store_pairs(ctx, 8, output_addr, levels)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=900000)
+    bench.compare([(output_addr, 2 * levels * limb_bytes)])
+
+    # c0 + c1 s must equal d s^2 up to the key noise divided by P and the rounding of the rescale.
+    result = setup.read_pairs(output_addr, levels)
+    values = ckks.phase(setup.to_coef(result), setup.secret, primes[:levels], roots[:levels])
+    modulus = math.prod(primes[:levels])
+    target = ckks.crt([m.negacyclic_mul_ntt(coefficients[i], ckks.reduce(square, q), q, roots[i])
+                       for i, q in enumerate(primes[:levels])], primes[:levels])
+    error = max(abs(e) for e in ckks.centred([(v - t) % modulus for v, t in zip(values, target)],
+                                             modulus))
+    bound = levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1] + (1 + setup.weight) / 2
+    if error > bound:
+        raise ValueError(f"model key switching leaves error {error}, bound {bound:.0f}")
+    print(f"peak {job.peak} pages, error {error}, bound {bound:.0f}")
+    setup.finish(ctx, job_number)
+
+
+def bfv_mod_switch_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """BFV ciphertext with plaintext modulus 65,537 switched from Q to Q / q in place."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x1E)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    plain_modulus = 65537
+    modulus = math.prod(primes)
+    plain = [int(x) for x in bench.rng.integers(0, plain_modulus, size=degree)]
+    delta = modulus // plain_modulus
+    pairs = setup.to_eval(ckks.encrypt([delta * x for x in plain], setup.secret, primes, roots,
+                                       bench.rng))
+    input_addr = setup.put_pairs(pairs)
+    half, rows = ckks.rescale_key(primes)
+    key_addr = setup.constant_limbs([value for row in rows for value in row])
+    final = prime_count - 1
+    output_addr = bench.buffer(2 * final * setup.limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, prime_count)
+    ctx.add(cmd.bfv_mod_switch(4, 4, SCRATCH, prime_count, key_addr, setup.limb_bytes, half))
+    ctx.add(cmd.free(4 + 2 * final, cnt=1))
+    setup.store_pairs(ctx, 4, output_addr, final)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=400000)
+    bench.compare([(output_addr, 2 * final * setup.limb_bytes)])
+
+    result = setup.read_pairs(output_addr, final)
+    _same("BFV modulus switching", result,
+          setup.to_eval(ckks.rescale_exact(setup.to_coef(pairs), primes)))
+
+    # round(t v / Q') must give the plaintext back, and the noise is reported against Q' / 2t.
+    smaller = math.prod(primes[:final])
+    values = ckks.phase(setup.to_coef(result), setup.secret, primes[:final], roots[:final])
+    decoded = [(plain_modulus * v + smaller // 2) // smaller % plain_modulus for v in values]
+    if decoded != plain:
+        raise ValueError("model BFV modulus switching does not decrypt")
+    offsets = [(v - smaller * x // plain_modulus) % smaller for v, x in zip(values, decoded)]
+    noise = max(abs(e) for e in ckks.centred(offsets, smaller))
+    print(f"peak {job.peak} pages, noise {noise:.3g} of {smaller // (2 * plain_modulus):.3g}")
+    setup.finish(ctx, job_number)
+
+
+def cmult_case(outdir, lanes, pages, degree, prime_count, job_number):
+    """Product of two ciphertexts at scale delta: CMULT, RESCALE by the special prime, then
+    RESCALE by the last prime of Q."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x10)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    levels = prime_count - 1
+    limb_bytes = setup.limb_bytes
+    delta = 2.0 ** 30
+    slots = [setup.slots(), setup.slots()]
+    inputs = []
+    for values in slots:
+        message = ckks.encode(values, delta, degree)
+        pairs = ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels], bench.rng)
+        inputs.append(setup.put_pairs(setup.to_eval(pairs)))
+
+    # relinearization key with the factor 2^32 that the tensor leaves on d2
+    rows = ckks.switching_key(ckks.square(setup.secret, degree), setup.secret, primes, roots,
+                              bench.rng, factor=MONT_R)
+    slots_key = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
+    for j, row in enumerate(rows):
+        for t, pair in enumerate(row):
+            for c in range(2):
+                slots_key[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
+                    pair[c], primes[t], setup.forward[t], lanes)
+    key_addr = bench.put_limbs(slots_key, key=True)
+    tensor_addr = setup.constant_limbs(ckks.tensor_constants(primes))
+    rescale_keys = []
+    for level in (prime_count, levels):
+        half, key_rows = ckks.rescale_key(primes[:level])
+        rescale_keys.append((level, half, setup.constant_limbs([v for row in key_rows for v in row])))
+    final = levels - 1
+    output_addr = bench.buffer(2 * final * limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, inputs[0], levels)
+    setup.load_pairs(ctx, 12, inputs[1], levels)
+    ctx.add(cmd.cmult(4, 12, 20, SCRATCH, key_addr, limb_bytes, tensor_addr, limb_bytes))
+    ctx.add(cmd.free(4, cnt=2 * levels - 1))
+    ctx.add(cmd.free(12, cnt=2 * levels - 1))
+    for level, half, rescale_addr in rescale_keys:
+        ctx.add(cmd.rescale(20, 20, SCRATCH, level, rescale_addr, limb_bytes, half))
+        ctx.add(cmd.free(20 + 2 * (level - 1), cnt=1))
+    setup.store_pairs(ctx, 20, output_addr, final)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=900000)
+    bench.compare([(output_addr, 2 * final * limb_bytes)])
+
+    # tensor noise of two fresh ciphertexts, key noise over P and two roundings, over the scale
+    scale = delta * delta / primes[levels - 1]
+    result = setup.read_pairs(output_addr, final)
+    error = setup.decode_error(result, primes[:final], scale, slots[0] * slots[1])
+    fresh = ckks.fresh_bound(degree, setup.weight)
+    switching = degree * (levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1]
+                          + (1 + setup.weight) / 2)
+    bound = ((2 * delta * fresh + fresh * fresh + switching) / primes[levels - 1]
+             + ckks.rescale_bound(degree, setup.weight)) / scale
+    if error > bound:
+        raise ValueError(f"model CMULT decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number)
+
+
+def rotate_case(outdir, lanes, pages, degree, prime_count, steps, job_number):
+    """Slot rotation by steps: ROTATE with k = 5^steps, then RESCALE by the special prime."""
+    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x11)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    levels = prime_count - 1
+    limb_bytes = setup.limb_bytes
+    galois = pow(5, steps, 2 * degree)
+    delta = 2.0 ** 30
+    slots = setup.slots()
+    message = ckks.encode(slots, delta, degree)
+    pairs = ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels], bench.rng)
+    input_addr = setup.put_pairs(setup.to_eval(pairs))
+
+    rotated = ckks.automorph(setup.secret, galois, degree)
+    rows = ckks.switching_key(rotated, setup.secret, primes, roots, bench.rng)
+    key_slots = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
+    for j, row in enumerate(rows):
+        for t, pair in enumerate(row):
+            for c in range(2):
+                key_slots[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
+                    pair[c], primes[t], setup.forward[t], lanes)
+    key_addr = bench.put_limbs(key_slots, key=True)
+    start_addr = setup.constant_limbs(ckks.start_constants(primes))
+    half, key_rows = ckks.rescale_key(primes)
+    rescale_addr = setup.constant_limbs([value for row in key_rows for value in row])
+    output_addr = bench.buffer(2 * levels * limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, input_addr, levels)
+    ctx.add(cmd.rotate(4, 12, SCRATCH, galois, key_addr, limb_bytes, start_addr, limb_bytes))
+    ctx.add(cmd.rescale(12, 12, SCRATCH, prime_count, rescale_addr, limb_bytes, half))
+    setup.store_pairs(ctx, 12, output_addr, levels)
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=900000)
+    bench.compare([(output_addr, 2 * levels * limb_bytes)])
+
+    result = setup.read_pairs(output_addr, levels)
+    error = setup.decode_error(result, primes[:levels], delta, np.roll(slots, -steps))
+    switching = degree * (levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1]
+                          + (1 + setup.weight) / 2)
+    bound = (ckks.fresh_bound(degree, setup.weight) + switching) / delta
+    if error > bound:
+        raise ValueError(f"model rotation decrypts with error {error:.3g}, bound {bound:.3g}")
+    print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number)
