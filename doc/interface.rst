@@ -1063,7 +1063,7 @@ are the ``LMF_FAULT_*`` definitions of ``rtl/include/lmf_defs.vh`` and ``sw/lmf_
      - error response on the data master
    * - 0x04
      - ``KEY_BUS``
-     - error response on the key master
+     - error response on a key limb burst of the key master
    * - 0x05
      - ``WATCHDOG``
      - watchdog expiry
@@ -1091,7 +1091,8 @@ are the ``LMF_FAULT_*`` definitions of ``rtl/include/lmf_defs.vh`` and ``sw/lmf_
      - uncorrectable word in a per-context control entry
    * - 0x0D
      - ``TWIDDLE``
-     - uncorrectable twiddle word, and again on the reissue
+     - uncorrectable twiddle word, and again on the reissue, or an error response on a twiddle table
+       fill, reported to every context bound to that fill
    * - 0x0E
      - ``RING_BUS``
      - error response on a descriptor, parameter block or completion record access
