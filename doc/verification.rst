@@ -157,6 +157,17 @@ decimal.
    * - ``drain REC_LO REC_HI``, ``drain_range LO HI``, ``drain_open MIN``, ``drain_check``
      - tracks the bursts of a faulted context by address and ID: none may be open when its record
        is written, and none may start after it
+   * - ``watch read|write|key LO HI``, ``watch_count N``
+     - notes the first data read, data write or key read burst that touches ``[LO, HI)`` and counts
+       them all, and checks the count
+   * - ``mark N write|record|latest|watch [TIMEOUT]``
+     - stores in figure slot ``N`` the cycle of the last register write, of the last record, the
+       later of that record and the slot, or of the watched burst (waiting for it)
+   * - ``span N A B``, ``ratio NAME A B PERCENT``
+     - stores slot ``A`` less slot ``B`` in slot ``N``, and fails when slot ``A`` exceeds slot ``B``
+       by more than ``PERCENT``
+   * - ``scrub_clear``, ``scrub_check MIN``
+     - counts the cycles with ``scrub_err_valid`` naming the page that ``poison load`` wrote
 
 Records are checked in every word except the cycle count. Fault records are also not checked in their
 descriptor count and ring index, because the specification leaves open how far a faulting job got.

@@ -223,3 +223,352 @@ def containment_case(outdir, cause, seed):
     bench.save()
     print(f"{cause}: victim peak {victim_job.peak}, survivor peak {survivor_job.peak} pages, "
           f"fault code {code:#04x}")
+
+
+# PAGE RELEASE
+# Context 0 holds 119 limbs (1,904 pages at 16 lanes) and is aborted in its last transforms while
+# the other contexts extract LWE samples. Context 1 then waits for a job the size of the victim's,
+# so its parameter fetch is the first port event that shows the pages back in the pool.
+RELEASE_VICTIM, RELEASE_WAITER = 0, 1
+
+
+def release_case(outdir, others, runs, chain, seed, compare_runs):
+    lanes, pages, degree, logn = 16, 2048, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    rng = bench.rng
+    bench.start(microcode=True)
+
+    # Fixed latencies and no backpressure, so the two phases differ only by the fault.
+    bench.line("latency data 40 40")
+    bench.line("latency key 60 60")
+
+    q = m.ntt_primes(31, degree, count=2)[1]
+    params = cmd.ParamSet(logn, [bench.prime(q, m.primitive_root_2n(q, degree), degree)])
+    victim_in = bench.put_limbs(bench.random_limbs(8, degree, q))
+    marker = bench.buffer(limb, output=True)
+    victim_out = bench.buffer(limb, output=True)
+    waiter_out = bench.buffer(limb, output=True)
+
+    # LWE SAMPLES OF THE OTHER CONTEXTS
+    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
+    work = []
+    for c in range(2, 2 + others):
+        message = rng.integers(0, 8, size=degree, dtype=np.uint64) * np.uint64(q // 8)
+        inputs = bench.put_limbs(list(tfhe.rlwe_encrypt(message, secret, q, rng)))
+        outputs = bench.buffer(3 * runs * limb, output=True)
+        work.append((bench.context(c), inputs, outputs))
+    victim = bench.context(RELEASE_VICTIM)
+    waiter = bench.context(RELEASE_WAITER)
+
+    def victim_job(number, code=None):
+        victim.begin(number, params)
+        for first in range(0, 118, 8):
+            victim.add(cmd.load(first, victim_in, logn, cnt=min(7, 117 - first), stride=limb))
+        victim.add(cmd.store(117, marker, logn))
+        victim.add(cmd.uop("MUL", dst=118, src0=0, src1=1, logn=logn))
+        for _ in range(chain):
+            victim.add(cmd.uop("MUL", dst=118, src0=118, src1=1, logn=logn))
+        victim.add(cmd.store(118, victim_out, logn))
+        return victim.end(expect_code=code)
+
+    def other_job(ctx, number, inputs, outputs):
+        ctx.begin(number, params)
+        ctx.add(cmd.load(4, inputs, logn, cnt=1, stride=limb))
+        for run in range(runs):
+            masks = outputs + 3 * run * limb
+            first = int(rng.integers(0, degree - 1))
+            ctx.add(cmd.sample_extract(4, 40, first, 2, masks, limb, masks + 2 * limb, pidx=0))
+        return ctx.end()
+
+    peaks = None
+    for phase, fault in ((0, False), (1, True)) if compare_runs else ((1, True),):
+        base = 5 * phase
+
+        # VICTIM HOLDS ITS PAGES
+        # The others start once the victim's last limb is loaded, and its multiply chain must
+        # outlast the register accesses up to the abort.
+        victim_run = victim_job(0x700 + phase, cmd.FAULT["ABORT"] if fault else None)
+        bench.line(f"watch write {marker:x} {marker + limb:x}")
+        victim.doorbell()
+        bench.line("mark 0 watch 200000")
+
+        # OTHER CONTEXTS
+        jobs = [other_job(ctx, 0x710 + 16 * phase + ctx.index, inputs, outputs)
+                for ctx, inputs, outputs in work]
+        for k, (ctx, _, _) in enumerate(work):
+            ctx.doorbell()
+            if k == 0:
+                bench.line(f"mark {base + 1} write")
+        for ctx, _, _ in work:
+            bench.poll(ctx.reg("CTX_STATUS"), 0x7, b.STATE["RUN"])
+
+        # WAITING JOB
+        waiter.begin(0x780 + phase, params, peak=victim_run.peak)
+        waiter.add(cmd.load(0, victim_in, logn))
+        waiter.add(cmd.store(0, waiter_out, logn))
+        waiter_run = waiter.end()
+        bench.line(f"watch read {waiter_run.param_addr:x} {waiter_run.param_addr + b.BEAT_BYTES:x}")
+        waiter.doorbell()
+        bench.poll(waiter.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
+
+        # FAULT AND RELEASE
+        if fault:
+            bench.write(victim.reg("ABORT"), 1)
+            bench.line(f"mark {base + 2} write")
+            bench.line(f"mark {base + 3} watch 20000")
+            bench.line(f"figure page_release_cycles {base + 3} {base + 2} 5000")
+            victim.wait_record(victim.fault_record(cmd.FAULT["ABORT"], victim_run), timeout=100000)
+            victim.clear_fault()
+        else:
+            victim.wait_record(victim_run.record, timeout=100000)
+            bench.line(f"mark {base + 3} watch 20000")
+            bench.compare([(marker, limb), (victim_out, limb)])
+
+        # OTHERS FINISH
+        for k, (ctx, job) in enumerate(zip([w[0] for w in work], jobs)):
+            ctx.wait_record(job.record, timeout=200000)
+            bench.line(f"mark {base + 4} {'latest' if k else 'record'}")
+        bench.line(f"span {12 + phase} {base + 4} {base + 1}")
+        waiter.wait_record(waiter_run.record, timeout=100000)
+        bench.compare([(outputs, 3 * runs * limb) for _, _, outputs in work] + [(waiter_out, limb)])
+        peaks = (victim_run.peak, [job.peak for job in jobs])
+
+    if compare_runs:
+        bench.line("figure others_fault_free 12 -1 0")
+        bench.line("ratio others_slowdown 13 12 1")
+    bench.line("figure others_with_fault 13 -1 0")
+    bench.save()
+    victim_peak, other_peaks = peaks
+    print(f"victim peak {victim_peak} pages, {others} other contexts with peaks {other_peaks}, "
+          f"{pages - victim_peak - sum(other_peaks)} pages spare")
+
+
+# SHARED TWIDDLE FILL
+# Contexts 0 and 1 use one prime and one table, so their transforms bind to one slot. The key
+# master is slowed so that the fill is still in flight when context 0 is aborted or the error
+# response arrives.
+FILL_A, FILL_B = 0, 1
+
+
+def fill_bursts(address, beats):
+    count, beat = 0, 0
+    while beat < beats:
+        room = (4096 - (address + b.BEAT_BYTES * beat) % 4096) // b.BEAT_BYTES
+        beat += min(16, beats - beat, room)
+        count += 1
+    return count
+
+
+def shared_fill_case(outdir, seed):
+    lanes, pages, degree, logn = 16, 2048, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    bench.start()
+    bench.line("latency data 20 20")
+    bench.line("latency key 1000 1200")
+
+    q = m.ntt_primes(31, degree)[0]
+    prime = bench.prime(q, m.primitive_root_2n(q, degree), degree)
+    params = cmd.ParamSet(logn, [prime])
+    table = (prime.tw_fwd, prime.tw_fwd + b.BEAT_BYTES * b.table_beats(degree, lanes))
+    bursts = fill_bursts(prime.tw_fwd, b.table_beats(degree, lanes))
+    inputs = bench.put_limbs(bench.random_limbs(2, degree, q))
+    outputs = bench.buffer(6 * limb, output=True)
+    contexts = [bench.context(FILL_A), bench.context(FILL_B)]
+
+    def transform(ctx, number, slot, code=None):
+        ctx.begin(number, params)
+        ctx.add(cmd.load(0, inputs + ctx.index * limb, logn))
+        ctx.add(cmd.uop("NTT_FWD", dst=1, src0=0, logn=logn))
+        ctx.add(cmd.store(1, outputs + (2 * slot + ctx.index) * limb, logn))
+        return ctx.end(expect_code=code)
+
+    # ABORT OF A DURING THE FILL
+    # Both loads take about 100 cycles, so both transforms have asked for the table well before
+    # the abort. A second fill of the table would show that B lost its binding.
+    jobs = [transform(ctx, 0x900 + ctx.index, 0, cmd.FAULT["ABORT"] if ctx.index == FILL_A else None)
+            for ctx in contexts]
+    bench.line(f"watch key {table[0]:x} {table[1]:x}")
+    for ctx in contexts:
+        ctx.doorbell()
+    bench.line("mark 0 watch 20000")
+    bench.wait(400)
+    bench.write(contexts[FILL_A].reg("ABORT"), 1)
+    contexts[FILL_A].wait_record(contexts[FILL_A].fault_record(cmd.FAULT["ABORT"], jobs[FILL_A]),
+                                 timeout=20000)
+    contexts[FILL_B].wait_record(jobs[FILL_B].record, timeout=20000)
+    bench.line(f"watch_count {bursts}")
+    bench.compare([(outputs + FILL_B * limb, limb)])
+    contexts[FILL_A].clear_fault()
+
+    # ERROR RESPONSE ON THE SHARED FILL
+    # Every burst of the table answers SLVERR, and both contexts are bound when the first answer
+    # arrives. The NTT unit completes both transforms with a bus error, which the scoreboard
+    # reports as a twiddle fault.
+    bench.line(f"error key 0 {table[0]:x} {table[1] - 1:x} 2")
+    jobs = [transform(ctx, 0x910 + ctx.index, 1, cmd.FAULT["TWIDDLE"]) for ctx in contexts]
+    bench.line(f"watch key {table[0]:x} {table[1]:x}")
+    for ctx in contexts:
+        ctx.doorbell()
+    for ctx, job in zip(contexts, jobs):
+        ctx.wait_record(ctx.fault_record(cmd.FAULT["TWIDDLE"], job), timeout=20000)
+    bench.line(f"watch_count {bursts}")
+    for ctx in contexts:
+        bench.read(ctx.reg("CTX_STATUS"), b.STATE["FAULTED"] | cmd.FAULT["TWIDDLE"] << 8, 0x1FFF07)
+        ctx.clear_fault()
+    bench.line("noerror key")
+
+    # BOTH CONTEXTS AGAIN
+    jobs = [transform(ctx, 0x920 + ctx.index, 2) for ctx in contexts]
+    for ctx in contexts:
+        ctx.doorbell()
+    for ctx, job in zip(contexts, jobs):
+        ctx.wait_record(job.record, timeout=20000)
+    bench.compare([(outputs + 4 * limb, 2 * limb)])
+    bench.read(b.ERRLOG_STATUS, 3, 0x3F)
+    bench.save()
+    print(f"table of {b.table_beats(degree, lanes)} beats in {bursts} bursts")
+
+
+# POISON LEFT IN RELEASED PAGES
+# Context 0 stores a poisoned word with its first limb and faults on it. Context 1 then loads the
+# whole scratchpad with slow reads, so it is given the poisoned page and the patrol passes over it
+# before the load's data lands.
+POISON_OWNER, POISON_REFILL = 0, 1
+
+
+def poison_refill_case(outdir, seed):
+    lanes, pages, degree, logn = 16, 256, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    bench.start()
+    bench.line("latency data 8 160")
+    bench.line("pressure data 70 60 70 60 60")
+
+    q = m.ntt_primes(31, degree)[0]
+    params = cmd.ParamSet(logn, [bench.prime(q, m.primitive_root_2n(q, degree), degree)])
+    owner_in = bench.put_limbs(bench.random_limbs(2, degree, q))
+    refill_in = bench.put_limbs(bench.random_limbs(8, degree, q))
+    owner_out = bench.buffer(limb, output=True)
+    refill_out = bench.buffer(16 * limb, output=True)
+    owner = bench.context(POISON_OWNER)
+    refill = bench.context(POISON_REFILL)
+
+    # OWNER FAULTS ON ITS STORED POISON
+    owner.begin(0xA00, params)
+    owner.add(cmd.load(0, owner_in, logn, cnt=1, stride=limb))
+    owner.add(cmd.uop("MUL", dst=2, src0=0, src1=1, logn=logn))
+    owner.add(cmd.store(2, owner_out, logn))
+    owner_job = owner.end(expect_code=cmd.FAULT["UNCORR"])
+    bench.line(f"poison load {POISON_OWNER} {cmd.OP['LOAD']:x} 0")
+    owner.doorbell()
+    owner.wait_record(owner.fault_record(cmd.FAULT["UNCORR"], owner_job), timeout=20000)
+    bench.line("poison_check")
+    owner.clear_fault()
+    bench.line("scrub_clear")
+
+    # REFILL OF EVERY PAGE
+    # Reads take 6,000 to 8,000 cycles, longer than a patrol pass over 256 pages.
+    bench.line("latency data 6000 8000")
+    bench.line("pressure data 0 0 0 0 0")
+    refill.begin(0xA10, params, peak=pages)
+    for first in (0, 8):
+        refill.add(cmd.load(first, refill_in, logn, cnt=7, stride=limb))
+    refill.add(cmd.store(0, refill_out, logn, cnt=7, stride=limb))
+    refill.add(cmd.store(8, refill_out + 8 * limb, logn, cnt=7, stride=limb))
+    job = refill.end()
+    refill.doorbell()
+    refill.wait_record(job.record, timeout=200000)
+    bench.line("scrub_check 1")
+    bench.compare([(refill_out, 16 * limb)])
+    bench.read(refill.reg("CTX_STATUS"), b.STATE["IDLE"], 0xFF07)
+    bench.read(b.ERRLOG_STATUS, 1, 0x3F)
+    bench.save()
+    print(f"owner peak {owner_job.peak}, refill peak {job.peak} of {pages} pages")
+
+
+# MIXED STREAM
+# Every context runs an external product, a CMUX or a chain of raw micro-operations, some with a
+# follow-up job, and the doorbells are rung in a random order.
+def mixed_case(outdir, contexts, seed):
+    lanes, pages, degree, logn = 16, 2048, 1024, 10
+    base_log, levels = 7, 2
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    rng = bench.rng
+    bench.start(microcode=True)
+    bench.line("latency data 8 200")
+    bench.line("pressure data 70 60 70 60 60")
+    bench.line("latency key 8 240")
+    bench.line("pressure key 0 0 60 50 0")
+
+    q = m.ntt_primes(31, degree, count=2)[1]
+    psi = m.primitive_root_2n(q, degree)
+    params = cmd.ParamSet(logn, [bench.prime(q, psi, degree)], base_log, levels)
+    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
+
+    def ciphertext():
+        message = rng.integers(0, 8, size=degree, dtype=np.uint64) * np.uint64(q // 8)
+        return list(tfhe.rlwe_encrypt(message, secret, q, rng))
+
+    def selector_key(bit):
+        mu = np.zeros(degree, dtype=np.uint64)
+        mu[int(rng.integers(0, degree)) if bit is None else 0] = 1 if bit is None else bit
+        return bench.put_limbs(tfhe.rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng), key=True)
+
+    def ext_job(ctx, number):
+        inputs = bench.put_limbs(ciphertext())
+        key = selector_key(None)
+        out = bench.buffer(2 * limb, output=True)
+        ctx.begin(number, params)
+        ctx.add(cmd.load(4, inputs, logn, cnt=1, stride=limb))
+        ctx.add(cmd.ext_product(4, 6, 32, key, limb, pidx=0))
+        ctx.add(cmd.store(6, out, logn, cnt=1, stride=limb))
+        return ctx.end(), [(out, 2 * limb)]
+
+    def cmux_job(ctx, number):
+        inputs = bench.put_limbs(ciphertext() + ciphertext())
+        key = selector_key(int(rng.integers(0, 2)))
+        out = bench.buffer(2 * limb, output=True)
+        ctx.begin(number, params)
+        ctx.add(cmd.load(4, inputs, logn, cnt=3, stride=limb))
+        ctx.add(cmd.cmux(4, 6, 8, 32, key, limb, pidx=0))
+        ctx.add(cmd.store(8, out, logn, cnt=1, stride=limb))
+        return ctx.end(), [(out, 2 * limb)]
+
+    def raw_job(ctx, number):
+        inputs = bench.put_limbs(bench.random_limbs(2, degree, q))
+        out = bench.buffer(2 * limb, output=True)
+        ctx.begin(number, params)
+        ctx.add(cmd.load(0, inputs, logn, cnt=1, stride=limb))
+        ctx.add(cmd.uop("NTT_FWD", dst=2, src0=0, logn=logn))
+        ctx.add(cmd.uop("NTT_FWD", dst=3, src0=1, logn=logn))
+        ctx.add(cmd.uop("MUL", dst=4, src0=2, src1=3, logn=logn))
+        ctx.add(cmd.uop("NTT_INV", dst=5, src0=4, logn=logn))
+        ctx.add(cmd.uop("ADD", dst=6, src0=5, src1=0, logn=logn))
+        ctx.add(cmd.uop("SUB", dst=7, src0=6, src1=1, logn=logn))
+        ctx.add(cmd.store(6, out, logn, cnt=1, stride=limb))
+        return ctx.end(), [(out, 2 * limb)]
+
+    # JOBS
+    kinds = [ext_job, cmux_job, raw_job, raw_job] * ((contexts + 3) // 4)
+    kinds = [kinds[k] for k in rng.permutation(contexts)]
+    runs = []
+    rings = [bench.context(c) for c in range(contexts)]
+    for c, ctx in enumerate(rings):
+        for number in range(1 + int(rng.integers(0, 2))):
+            job, regions = kinds[c](ctx, 0xB00 + 16 * c + number)
+            runs.append((ctx, job, regions))
+
+    # DOORBELLS IN RANDOM ORDER
+    for c in rng.permutation(contexts):
+        rings[c].doorbell()
+        bench.wait(int(rng.integers(0, 200)))
+    for ctx, job, _ in runs:
+        ctx.wait_record(job.record, timeout=400000)
+    bench.compare([region for _, _, regions in runs for region in regions])
+    bench.read(b.ERRLOG_STATUS, 0)
+    bench.line("idle data 16 4000")
+    bench.save()
+    print(f"{len(runs)} jobs on {contexts} contexts, peaks {[job.peak for _, job, _ in runs]}")

@@ -12,7 +12,7 @@ module lmf_top_harness #(
   localparam longint KEY_BYTES = 64'd1048576;
   localparam logic [15:0] CTX_BLOCK = 16'h1000;
   localparam logic [7:0] RING_TAIL = 8'h0C;
-  localparam int AW_LOG = 64;
+  localparam int AW_LOG = 1024;
   localparam int FIGURES = 16;
 
   logic clk = 0;
@@ -305,7 +305,15 @@ module lmf_top_harness #(
   longint doorbell_cycle = -1;
   longint release_cycle = 0;
   longint record_cycle = -1;
+  longint host_write_cycle = -1;
   longint figure[FIGURES];
+
+  logic watch_write = 0;
+  logic watch_key = 0;
+  logic [63:0] watch_lo = '0;
+  logic [63:0] watch_hi = '0;
+  longint watch_cycle = -1;
+  int watch_bursts = 0;
 
   logic [63:0] guard_lo = '0;
   logic [63:0] guard_hi = '0;
@@ -352,6 +360,17 @@ module lmf_top_harness #(
         data_aw_count++;
       end
       if (m_axi_data_arvalid && m_axi_data_arready) data_ar_count++;
+
+      // WATCHED BURSTS
+      if (watch_key ? m_axi_key_arvalid && m_axi_key_arready &&
+          overlaps(64'(m_axi_key_araddr), m_axi_key_arlen, watch_lo, watch_hi) :
+          watch_write ? m_axi_data_awvalid && m_axi_data_awready &&
+          overlaps(64'(m_axi_data_awaddr), m_axi_data_awlen, watch_lo, watch_hi) :
+          m_axi_data_arvalid && m_axi_data_arready &&
+          overlaps(64'(m_axi_data_araddr), m_axi_data_arlen, watch_lo, watch_hi)) begin
+        if (watch_cycle < 0) watch_cycle = cycle;
+        watch_bursts++;
+      end
       if (m_axi_data_bvalid && m_axi_data_bready) data_b_count++;
       if (m_axi_key_arvalid && m_axi_key_arready) key_ar_count++;
 
@@ -362,6 +381,7 @@ module lmf_top_harness #(
       end
       if (s_axil_wvalid && s_axil_wready) host_w_seen = 1;
       if (host_aw_seen && host_w_seen) begin
+        host_write_cycle = cycle;
         if (host_aw_addr >= CTX_BLOCK && host_aw_addr < 16'h2000 && host_aw_addr[7:0] == RING_TAIL)
           doorbell_cycle = cycle;
         host_aw_seen = 0;
@@ -506,6 +526,8 @@ module lmf_top_harness #(
   int flip_port;
   bit poison_armed = 0;
   bit poison_bound = 0;
+  int poison_page = -1;
+  int scrub_hits = 0;
   bit poison_held = 0;
   bit poison_stored = 0;
   int poison_ctx;
@@ -622,6 +644,7 @@ module lmf_top_harness #(
       end else if (poison_bound && dut.spm_req_valid[`LMF_SPM_P_DMA_WR] &&
                    dut.spm_req_ready[`LMF_SPM_P_DMA_WR]) begin
         force dut.spm_req_wdata[STORED_POISON_BIT] = 1'b1;
+        poison_page  = int'(dut.spm_req_page[`LMF_SPM_P_DMA_WR*`LMF_PAGE_W+:`LMF_PAGE_W]);
         poison_held  = 1;
         poison_armed = 0;
         $display("inject: poison written to lane %0d of page %0d at cycle %0d", POISON_LANE,
@@ -641,6 +664,14 @@ module lmf_top_harness #(
         $display("inject: poison forced on lane %0d of a source row at cycle %0d", POISON_LANE,
                  cycle);
       end
+    end
+  end
+
+  // PATROL REPORTS OF THE POISONED PAGE
+  always @(posedge clk) begin
+    if (rst_n && dut.scrub_err_valid && poison_page >= 0 && dut.scrub_err_page == poison_page) begin
+      scrub_hits++;
+      $display("scrub: page %0d reported at cycle %0d", poison_page, cycle);
     end
   end
 
@@ -1041,6 +1072,48 @@ module lmf_top_harness #(
           report($sformatf("%s lacks one of its measurements", name));
         else if (d <= 0) report($sformatf("%s is %0d cycles, not a duration", name, d));
         else if (c > 0 && d > c) report($sformatf("%s takes %0d cycles, limit %0d", name, d, c));
+      end else if (command == "watch") begin
+        void'($sscanf(text, "%s %s %h %h", command, word, a, b));
+        watch_write = word == "write";
+        watch_key   = word == "key";
+        watch_lo    = 64'(a);
+        watch_hi    = 64'(b);
+        watch_cycle  = -1;
+        watch_bursts = 0;
+      end else if (command == "watch_count") begin
+        void'($sscanf(text, "%s %d", command, a));
+        $display("watch: %0d bursts to 0x%0h to 0x%0h", watch_bursts, watch_lo, watch_hi);
+        if (watch_bursts != a)
+          report($sformatf("%0d bursts to 0x%0h to 0x%0h, expected %0d", watch_bursts, watch_lo,
+                           watch_hi, a));
+      end else if (command == "mark") begin
+        void'($sscanf(text, "%s %d %s %d", command, a, word, b));
+        if (word == "write") figure[a] = host_write_cycle;
+        else if (word == "record") figure[a] = record_cycle;
+        else if (word == "latest") figure[a] = record_cycle > figure[a] ? record_cycle : figure[a];
+        else begin
+          d = 0;
+          while (watch_cycle < 0 && d < b) begin
+            @(posedge clk);
+            d++;
+          end
+          if (watch_cycle < 0)
+            report($sformatf("no burst to 0x%0h to 0x%0h within %0d cycles", watch_lo, watch_hi, b));
+          figure[a] = watch_cycle;
+        end
+        $display("mark %0d: %s at cycle %0d", a, word, figure[a]);
+      end else if (command == "span") begin
+        void'($sscanf(text, "%s %d %d %d", command, a, b, c));
+        figure[a] = (figure[b] < 0 || figure[c] < 0) ? -1 : figure[b] - figure[c];
+      end else if (command == "ratio") begin
+        void'($sscanf(text, "%s %s %d %d %d", command, name, a, b, c));
+        $display("ratio %s = %0d / %0d cycles (limit %0d percent over)", name, figure[a], figure[b],
+                 c);
+        if (figure[a] <= 0 || figure[b] <= 0)
+          report($sformatf("%s lacks one of its measurements", name));
+        else if (figure[a] * 100 > figure[b] * (100 + c))
+          report($sformatf("%s is %0d cycles against %0d, over %0d percent", name, figure[a],
+                           figure[b], c));
       end else if (command == "compare") begin
         void'($sscanf(text, "%s %s", command, name));
         compare_image({casedir, "/", name});
@@ -1120,6 +1193,13 @@ module lmf_top_harness #(
         poison_dst   = int'(c);
         poison_bound = 0;
         poison_armed = 1;
+      end else if (command == "scrub_clear") scrub_hits = 0;
+      else if (command == "scrub_check") begin
+        void'($sscanf(text, "%s %d", command, a));
+        $display("scrub: %0d reports of page %0d since the clear", scrub_hits, poison_page);
+        if (scrub_hits < a)
+          report($sformatf("%0d patrol reports of page %0d, expected at least %0d", scrub_hits,
+                           poison_page, a));
       end else if (command == "poison_check") begin
         if (poison_armed) report("the poisoned word never reached the scratchpad port");
       end else if (command == "drain") begin
