@@ -471,7 +471,7 @@ def poison_refill_case(outdir, seed):
     # REFILL OF EVERY PAGE
     # Reads take 6,000 to 8,000 cycles, longer than a patrol pass over 256 pages.
     bench.line("latency data 6000 8000")
-    bench.line("pressure data 0 0 0 0 0")
+    bench.line("pressure data 100 100 100 100 100")
     refill.begin(0xA10, params, peak=pages)
     for first in (0, 8):
         refill.add(cmd.load(first, refill_in, logn, cnt=7, stride=limb))
