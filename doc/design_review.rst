@@ -40,7 +40,8 @@ covering test has not landed, the row says so.
      - A fill belongs to its slot. A kill removes only the context's requests and bindings. An error
        response invalidates the fill and faults every bound context.
      - Streamer tests of a kill during a shared fill, with and without another bound context, and of an
-       error response on a shared fill (``dv/unit/key``). The top-level test has not landed.
+       error response on a shared fill (``dv/unit/key``). At the top, ``top_contain_shared_fill``
+       passes.
    * - 4
      - Reset while a load and a half-sent store are outstanding. After reset a descriptor fetch reuses ID 0
        and receives the old read data, and the completion record supplies the old store's missing beats.
@@ -55,7 +56,8 @@ covering test has not landed, the row says so.
      - medium
      - The owner table keeps a committed bit. Only pages of committed versions are charged.
      - Reliability unit test of scrubber errors on committed and uncommitted pages (``dv/unit/rel``).
-       The top-level refill test has not landed.
+       The top-level ``top_contain_poison_refill`` fails before the refill completes (see the known
+       issues).
    * - 6
      - An upset in the quotient multiply of the reduction satisfies the residue identity, so a wrong
        product passes.
@@ -75,7 +77,8 @@ covering test has not landed, the row says so.
      - medium
      - Eight interleaved free FIFOs release a page-list block of 8 pages per cycle.
      - Memory manager release test, 1,984 pages freed in 368 cycles while other contexts allocate
-       (``dv/unit/mmu_release``).
+       (``dv/unit/mmu_release``). At the top, ``top_contain_release`` measures 277 cycles from an
+       abort of a context holding 1,904 pages to the admission of a job that needs them.
    * - 9
      - The first NTT after a prime change waits 512 cycles for its table, and a pipeline drain per pass
        pushes the 65,536-point NTT past 4,800 cycles.

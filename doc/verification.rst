@@ -356,6 +356,36 @@ follows the common test convention.
        completes while context 0 is still in RUN with no record and the first job's
        ``JOB_NUMBER``; then both jobs of context 0 complete in order, results
      - Verilator
+   * - ``top_contain_release``
+     - 16, 2,048
+     - the page release scenario below with the fault only: at most 5,000 cycles from the abort to
+       the parameter fetch of a job that needs every page of the aborted context, results
+     - Verilator
+   * - ``top_contain_throughput``
+     - 16, 2,048
+     - the same scenario run without and then with the fault: the other contexts take at most 1 %
+       more cycles with the fault, results
+     - Verilator
+   * - ``top_contain_shared_fill``
+     - 16, 2,048
+     - two contexts whose transforms share one forward table fill, with key reads of 1,000 to 1,200
+       cycles: an abort of context 0 during the fill leaves context 1 with a correct result and no
+       second fill; SLVERR on the fill faults both with ``LMF_FAULT_TWIDDLE`` and no refetch; both
+       then run correctly
+     - Verilator
+   * - ``top_contain_poison_refill``
+     - 16, 256
+     - context 0 faults on a poisoned word stored by its LOAD (``LMF_FAULT_UNCORR``); context 1 then
+       declares all 256 pages and loads 16 limbs with reads of 6,000 to 8,000 cycles while the patrol
+       reports the poisoned page at least once; context 1 completes with correct results and the
+       error log holds one entry
+     - Verilator
+   * - ``top_mixed_stream``
+     - 16, 2,048
+     - 25 jobs on 16 contexts (external products, CMUX and raw chains of ``NTT_FWD``, ``MUL``,
+       ``NTT_INV``, ``ADD`` and ``SUB``, some with a follow-up job), doorbells in random order,
+       random latency and backpressure on both masters; every record and result against the model
+     - Verilator
    * - ``top_target_ntt``
      - 256, 256
      - 65,536-point forward NTT of a resident limb, cold and prefetched, each at most 4,800 cycles,
@@ -387,6 +417,44 @@ runs well past the fault. We check that:
 - a job of context 1 that declares all 256 pages is then admitted and completes, so no page or
   reservation of context 0 was kept;
 - context 0 runs a new job after the clear.
+
+Page release
+~~~~~~~~~~~~
+
+The release tests share one scenario (``release_case`` in ``dv/top/common/cases.py``) at 16 lanes and
+2,048 pages, with fixed latencies of 40 cycles on the data master and 60 on the key master and no
+backpressure. Context 0 loads 118 limbs and then runs a chain of 41 ``MUL`` into handle 118, so it
+holds 1,904 pages with a declared peak of 1,920. Its 1,920 pages leave 128, which fit two
+``SAMPLE_EXTRACT`` jobs of 64 pages, so two other contexts run twelve extractions each. They are rung
+once the STORE of context 0's last loaded limb is seen on the bus. Context 1 then queues a job that
+declares 1,920 pages, which can be reserved only when every page and the reservation of context 0
+are back.
+
+The release figure runs from the cycle in which the ``ABORT`` write takes effect at the host port to
+the address handshake of context 1's parameter block read. The specification has no free-page
+register, and admission is the first event at the ports that needs the pages, so the figure also
+contains the admission and the parameter fetch issue. The throughput figure runs from the first
+doorbell of the other contexts to the later of their two records, once with context 0 running to
+completion and once with the abort. Note that in the fault-free run context 0 still runs its
+multiplies while the others work.
+
+Shared twiddle fills and poisoned pages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``top_contain_shared_fill`` both contexts use one prime and one table, and both loads finish
+within about 100 cycles of the doorbells, so both transforms have asked for the table when context 0
+is aborted 400 cycles after the first table burst. A kill that dropped the binding of context 1 would
+show as a second fill of the table. We count the bursts to the table with ``watch``.
+
+An error response on a fill completes each bound transform with ``ST_BUSERR``, which the scoreboard
+turns into ``LMF_FAULT_TWIDDLE`` for the NTT port. The fault code table of the interface
+specification names ``LMF_FAULT_KEY_BUS`` for every error response on the key master, so the two
+documents disagree for this case, and the test follows the scoreboard's table.
+
+In ``top_contain_poison_refill`` context 1 declares the whole scratchpad, so its LOADs are given the
+page that context 0 left with poison. The patrol report is seen at the ports only as the
+``scrub_err_valid`` net of ``lmf_top``, so the test checks that it named the page at least once
+between the fault clear and context 1's record, and that no fault followed.
 
 Status
 ------
@@ -505,6 +573,23 @@ A few figures from these runs:
    * - ``top_followup_admit``
      - 19,050
      - pass
+   * - ``top_contain_release``
+     - 30,617
+     - pass, page release in 277 cycles, the other contexts' work 13,458 cycles
+   * - ``top_contain_throughput``
+     - 38,769
+     - fail: the data master holds off read data of ID 2 during the fault-free run, so neither
+       throughput figure is taken
+   * - ``top_contain_shared_fill``
+     - 12,274
+     - pass, one table burst in each of the two fills
+   * - ``top_contain_poison_refill``
+     - 78,977
+     - fail: the data master holds off read data of ID 0 during the refill, after eight patrol
+       reports of the poisoned page and before the refill's record
+   * - ``top_mixed_stream``
+     - 73,813
+     - fail: the data master holds off read data of ID 7 before the first record
    * - ``top_target_ntt``, ``top_target_mul``
      - 
      - not yet run to completion, see below
@@ -520,13 +605,9 @@ traffic with reset in mid-traffic, and it fired on an ID out of range and on a m
 
 The following top-level tests have not landed:
 
-- abort of a context during a twiddle fill shared with another context, and an error response on a
-  shared fill;
 - an uncorrectable word in a twiddle slot shared by two contexts;
-- the scrubber reading pages that a load refills after they were released with poison;
 - the fault campaign of 2,000 upsets on scratchpad outputs and multiplier lanes during a mixed CKKS
   and TFHE stream;
-- page release within 5,000 cycles of a fault, with the other contexts' throughput measured;
 - a page quota exhausted while jobs wait, quota rejection and an under-declared peak;
 - several contexts at once, a follow-up JOB_BEGIN of a busy context, and twiddle tables rewritten
   across two contexts;
