@@ -226,7 +226,7 @@ def containment_case(outdir, cause, seed):
 
 
 # PAGE RELEASE
-# Context 0 holds 119 limbs (1,904 pages at 16 lanes) and is aborted in its last transforms while
+# Context 0 holds 119 limbs (1,904 pages at 16 lanes) and is aborted in its multiply chain while
 # the other contexts extract LWE samples. Context 1 then waits for a job the size of the victim's,
 # so its parameter fetch is the first port event that shows the pages back in the pool.
 RELEASE_VICTIM, RELEASE_WAITER = 0, 1
@@ -322,11 +322,10 @@ def release_case(outdir, others, runs, chain, seed, compare_runs):
             victim.clear_fault()
         else:
             victim.wait_record(victim_run.record, timeout=100000)
-            bench.line(f"mark {base + 3} watch 20000")
             bench.compare([(marker, limb), (victim_out, limb)])
 
         # OTHERS FINISH
-        for k, (ctx, job) in enumerate(zip([w[0] for w in work], jobs)):
+        for k, ((ctx, _, _), job) in enumerate(zip(work, jobs)):
             ctx.wait_record(job.record, timeout=200000)
             bench.line(f"mark {base + 4} {'latest' if k else 'record'}")
         bench.line(f"span {12 + phase} {base + 4} {base + 1}")
