@@ -598,6 +598,11 @@ The rows from ``top_cmux_1024`` to ``top_sequence_fault`` were run from one Veri
 harness at 16 lanes and 512 pages, which these tests share, with each test's case directory given by
 ``+casedir``.
 
+The release, shared fill and mixed stream rows were run from one build of the harness at 16 lanes and
+2,048 pages, and the refill row from one at 256 pages, both with the ``watch``, ``mark`` and ``scrub``
+commands in place. ``top_contain_uncorr_stored``, ``top_contain_abort``, ``top_quota_wait`` and
+``top_regs`` still pass on that 256-page build.
+
 Icarus runs the whole block at about 20 cycles a second, so every top-level test names Verilator only
 in its ``sims`` file. The script interpreter and the record and image checks were also brought up in
 Icarus against a port stub. The checker was brought up against a stub that issues random legal
