@@ -18,7 +18,7 @@ module lmf_dma_rowbuf #(
     input wire [            `LMF_BANK_W-1:0] meta_bank,
     input wire [                        3:0] op_stop,
 
-    // staging writes, ahead of read data
+    // staging writes, behind read data
     input wire                      stage_valid,
     input wire [      BUFFER_W+3:0] stage_addr,
     input wire [16*`LMF_CODE_W-1:0] stage_data,
@@ -235,8 +235,8 @@ module lmf_dma_rowbuf #(
       .raddr(w_rd_grant ? w_rd_addr : drain_rd_addr),
       .rdata(buffer_rdata),
       .we   (stage_valid || beat_write),
-      .waddr(stage_valid ? stage_addr : {beat_buffer, beat_index}),
-      .wdata(stage_valid ? stage_data : beat_code)
+      .waddr(beat_write ? {beat_buffer, beat_index} : stage_addr),
+      .wdata(beat_write ? beat_code : stage_data)
   );
 
   // RELEASES

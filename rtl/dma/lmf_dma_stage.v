@@ -34,6 +34,7 @@ module lmf_dma_stage #(
 
     // row buffer write port
     output wire                      wr_valid,
+    input  wire                      wr_ready,
     output wire [      BUFFER_W+3:0] wr_addr,
     output wire [16*`LMF_CODE_W-1:0] wr_data,
 
@@ -137,6 +138,7 @@ module lmf_dma_stage #(
       .spm_rd_rsp_valid(spm_rd_rsp_valid),
       .spm_rd_rsp_rdata(spm_rd_rsp_rdata),
       .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
       .wr_addr         (wr_addr),
       .wr_data         (wr_data),
       .out_valid       (store_out_valid),

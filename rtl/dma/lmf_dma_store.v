@@ -27,8 +27,9 @@ module lmf_dma_store #(
     output wire [            `LMF_PAGE_W-1:0] spm_rd_req_page,
     input  wire                               spm_rd_rsp_valid,
     input  wire [      LANES*`LMF_LANE_W-1:0] spm_rd_rsp_rdata,
-    // row buffer write port, ahead of read data
+    // row buffer write port, behind read data
     output wire                               wr_valid,
+    input  wire                               wr_ready,
     output wire [               BUFFER_W+3:0] wr_addr,
     output wire [         16*`LMF_CODE_W-1:0] wr_data,
     // staged chunks
@@ -54,12 +55,12 @@ module lmf_dma_store #(
   localparam ROW_W = LANES * `LMF_LANE_W;
   localparam RD_LATENCY = `LMF_SPM_RD_LATENCY;
   localparam [4:0] ROW_ONE = 5'd1;
-  localparam integer EARLY_INDEX = RD_LATENCY + 1;
   localparam [4:0] ROWS = CHUNK_ROWS[4:0];
   localparam [4:0] BEAT_ONE = 5'd1;
   localparam [4:0] ROW_BEATS_COUNT = ROW_BEATS[4:0];
-  localparam [6:0] EARLY_BEATS = EARLY_INDEX[6:0];
-  localparam [6:0] ROW_WEIGHT = ROW_BEATS[6:0];
+  localparam integer LAND_ROWS = (ROW_BEATS == 1) ? RD_LATENCY + 1 : 2;
+  localparam LAND_COUNT_W = $clog2(LAND_ROWS + 1);
+  localparam [3:0] LAND_LIMIT = LAND_ROWS[3:0];
 
   // chunk
   reg                                cur_valid_reg;
@@ -80,7 +81,7 @@ module lmf_dma_store #(
   reg  [            `LMF_BANK_W-1:0] req_bank_reg;
   reg  [            `LMF_PAGE_W-1:0] req_page_reg;
   reg  [                        2:0] flight_reg;  // rows accepted and not yet returned
-  reg  [                        4:0] landed_reg;  // rows returned
+  reg  [                        4:0] landed_reg;  // rows moved into the staging row
 
   // staging row
   reg  [                  ROW_W-1:0] stage_reg;
@@ -95,7 +96,13 @@ module lmf_dma_store #(
   wire                               chunk_done;
   wire                               take;
   wire                               stage_write;
-  wire [                        6:0] committed;
+  wire                               stage_advance;
+  wire                               land_valid;
+  wire                               land_take;
+  wire [                  ROW_W-1:0] land_row;
+  wire [           LAND_COUNT_W-1:0] land_count;
+  wire                               unused_land_ready;
+  wire [                        3:0] committed;
   wire [            BEAT_LANE_W-1:0] beat_lanes;
   wire [                       15:0] beat_poison;
   wire [                       15:0] beat_mismatch;
@@ -104,20 +111,21 @@ module lmf_dma_store #(
   wire [                        4:0] landed_row;
 
   // ROW REQUESTS
-  // The buffer write port serves staging ahead of read data every cycle, so a row can be asked for
-  // while up to RD_LATENCY + 1 beats are still to be written. Rows of more than one beat must land
-  // at least a row apart, so only one of them is in flight at a time.
+  // Read data takes the buffer write port ahead of staging, so staging can stall for any number of
+  // cycles. A row is asked for only when the landing queue has room for it and for every row still
+  // in flight, because scratchpad read data cannot be held off.
   assign row_position = {3'b000, cur_bank_reg} + asked_reg;
   assign row_page = cur_pages_reg[row_position[4:2]*`LMF_PAGE_W+:`LMF_PAGE_W];
   assign stopped = op_stop[cur_op_reg];
   assign req_fire = req_valid_reg && spm_rd_req_ready;
   assign stage_write = (stage_left_reg != 5'd0);
-  assign committed = {2'b00, stage_left_reg}
-      + ({4'b0000, flight_reg} + {6'b000000, req_valid_reg}) * ROW_WEIGHT;
+  assign stage_advance = stage_write && wr_ready;
+  assign land_take = land_valid && (!stage_write || (stage_advance && stage_left_reg == BEAT_ONE));
+  assign committed = {1'b0, flight_reg} + {{(4 - LAND_COUNT_W) {1'b0}}, land_count};
   assign ask = cur_valid_reg && !stopped && (asked_reg != ROWS) && !req_valid_reg
-      && (ROW_BEATS == 1 || flight_reg == 3'd0) && (committed <= EARLY_BEATS);
+      && (committed < LAND_LIMIT);
   assign chunk_done = cur_valid_reg && !req_valid_reg && (flight_reg == 3'd0) && !stage_write
-      && (stopped || staged_reg == ROWS);
+      && (land_count == {LAND_COUNT_W{1'b0}}) && (stopped || staged_reg == ROWS);
   assign take = !cur_valid_reg || (chunk_done && out_ready);
   assign landed_row = landed_reg << LOG_ROW_BEATS;
 
@@ -142,14 +150,14 @@ module lmf_dma_store #(
 
       if (req_fire && !spm_rd_rsp_valid) flight_reg <= flight_reg + 3'd1;
       else if (spm_rd_rsp_valid && !req_fire) flight_reg <= flight_reg - 3'd1;
-      if (spm_rd_rsp_valid) landed_reg <= landed_reg + ROW_ONE;
+      if (land_take) landed_reg <= landed_reg + ROW_ONE;
 
-      if (spm_rd_rsp_valid) stage_left_reg <= ROW_BEATS_COUNT;
-      else if (stage_write) stage_left_reg <= stage_left_reg - BEAT_ONE;
-      if (stage_write && stage_left_reg == BEAT_ONE) staged_reg <= staged_reg + ROW_ONE;
+      if (land_take) stage_left_reg <= ROW_BEATS_COUNT;
+      else if (stage_advance) stage_left_reg <= stage_left_reg - BEAT_ONE;
+      if (stage_advance && stage_left_reg == BEAT_ONE) staged_reg <= staged_reg + ROW_ONE;
 
-      if (stage_write && beat_bad_poison) poison_reg <= 1'b1;
-      if (stage_write && beat_bad_residue) mismatch_reg <= 1'b1;
+      if (stage_advance && beat_bad_poison) poison_reg <= 1'b1;
+      if (stage_advance && beat_bad_residue) mismatch_reg <= 1'b1;
 
       if (take) begin
         cur_valid_reg <= in_valid;
@@ -176,14 +184,32 @@ module lmf_dma_store #(
       req_bank_reg <= row_position[1:0];
       req_page_reg <= row_page;
     end
-    if (spm_rd_rsp_valid) begin
-      stage_reg      <= spm_rd_rsp_rdata;
+    if (land_take) begin
+      stage_reg      <= land_row;
       stage_beat_reg <= landed_row[3:0];
-    end else if (stage_write) begin
+    end else if (stage_advance) begin
       stage_reg      <= stage_reg >> BEAT_LANE_W;
       stage_beat_reg <= stage_beat_reg + 4'd1;
     end
   end
+
+  // LANDING QUEUE
+  // Kept in flops at every width so that a landed row reaches the staging row on the next cycle.
+  lmf_fifo #(
+      .WIDTH        (ROW_W),
+      .DEPTH        (LAND_ROWS),
+      .FLOP_MAX_BITS(LAND_ROWS * ROW_W)
+  ) u_land_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(spm_rd_rsp_valid),
+      .s_ready(unused_land_ready),
+      .s_data (spm_rd_rsp_rdata),
+      .m_valid(land_valid),
+      .m_ready(land_take),
+      .m_data (land_row),
+      .count  (land_count)
+  );
 
   // CHECK AND ENCODE
   genvar word;
@@ -230,12 +256,12 @@ module lmf_dma_store #(
   assign out_first_beats = cur_first_beats_reg;
   assign out_drop = poison_reg || mismatch_reg || (staged_reg != ROWS);
 
-  assign set_uncorr = (stage_write && beat_bad_poison) ? (4'b0001 << cur_op_reg) : 4'b0000;
-  assign set_residue = (stage_write && beat_bad_residue) ? (4'b0001 << cur_op_reg) : 4'b0000;
+  assign set_uncorr = (stage_advance && beat_bad_poison) ? (4'b0001 << cur_op_reg) : 4'b0000;
+  assign set_residue = (stage_advance && beat_bad_residue) ? (4'b0001 << cur_op_reg) : 4'b0000;
   assign idle = !cur_valid_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_landed = landed_row[4];
+  wire unused_landed = ^{landed_row[4], unused_land_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

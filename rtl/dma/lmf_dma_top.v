@@ -190,6 +190,7 @@ module lmf_dma_top #(
   wire [AR_W-1:0] ar_load;
   wire [`LMF_ADDR_W-1:0] split_addr;
   wire stage_wr_valid;
+  wire stage_wr_ready;
   wire [BUFFER_W+3:0] stage_wr_addr;
   wire [CODE_BEAT_W-1:0] stage_wr_data;
   wire [BUFFER_W-1:0] store_out_buffer;
@@ -415,6 +416,7 @@ module lmf_dma_top #(
       .spm_rd_rsp_valid(spm_rd_rsp_valid),
       .spm_rd_rsp_rdata(spm_rd_rsp_rdata),
       .wr_valid        (stage_wr_valid),
+      .wr_ready        (stage_wr_ready),
       .wr_addr         (stage_wr_addr),
       .wr_data         (stage_wr_data),
       .id_free_any     (id_free_any),
@@ -542,8 +544,9 @@ module lmf_dma_top #(
   // READ DATA
   // ---------------------------------------------------------------------------------------------
   // A beat is looked up in the ID table as it is accepted, so its ID is free again from the last
-  // beat on. Staging writes take the row buffer write port ahead of read data, so beats then wait
-  // in a short queue. Beats of ring IDs never need the port.
+  // beat on. Every beat leaves the queue on the cycle after it is accepted, because read data takes
+  // the row buffer write port ahead of staging and ring beats never need it. The bus is therefore
+  // never held off, and the store staging waits instead.
 
   lmf_fifo #(
       .WIDTH(R_W),
@@ -576,13 +579,14 @@ module lmf_dma_top #(
   assign r_data_in = r_in && !m_axi_data_rid[`LMF_AXI_ID_W-1];
   assign {r_head_ring, r_head_slot, r_target, r_beat, r_op, r_done, r_failed, r_head_data,
           r_head_resp, r_head_last} = r_head;
-  assign r_pop = r_head_valid && (r_head_ring || !stage_wr_valid);
+  assign r_pop = r_head_valid;
   assign r_data_pop = r_pop && !r_head_ring;
   assign ring_r_valid = r_pop && r_head_ring;
   assign r_discard = op_stop[r_op];
   assign r_write = r_data_pop && !r_discard;
   assign drain_push = r_data_pop && r_done && !r_failed && !r_discard;
   assign r_release = r_data_pop && r_done && (r_failed || r_discard);
+  assign stage_wr_ready = !r_write;
 
   // ---------------------------------------------------------------------------------------------
   // WRITE RESPONSES
@@ -627,7 +631,7 @@ module lmf_dma_top #(
       .meta_pages       (chunk_pages),
       .meta_bank        (chunk_bank),
       .op_stop          (op_stop),
-      .stage_valid      (stage_wr_valid),
+      .stage_valid      (stage_wr_valid && stage_wr_ready),
       .stage_addr       (stage_wr_addr),
       .stage_data       (stage_wr_data),
       .beat_write       (r_write),
