@@ -191,6 +191,12 @@ module lmf_dma_top_chk #(
   a_b_known :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> per_id[bid] > 0)
   else $error("write response on an ID with nothing in flight");
+  a_r_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && per_id[rid] > 0 |-> rready)
+  else $error("read data held off on an ID with a burst in flight");
+  a_b_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && per_id[bid] > 0 |-> bready)
+  else $error("write response held off on an ID with a burst in flight");
   a_id_reuse :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && arready |-> per_id[arid] < 2)
   else $error("read ID used by more than one chunk");

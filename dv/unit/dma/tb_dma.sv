@@ -445,6 +445,7 @@ module tb_dma;
   // SCRATCHPAD MODEL
   // ===============================================================================================
   integer spm_ready_pct = 75;
+  integer spm_wr_ready_pct = 75;
   logic [ROW_W-1:0] rd_pipe[3];
   logic [2:0] rd_pipe_valid = 3'b000;
   logic [1:0] wr_err_pipe = 2'b00;
@@ -498,7 +499,7 @@ module tb_dma;
       spm_wr_err <= wr_err_pipe[0];
 
       spm_rd_req_ready <= ($urandom % 100) < spm_ready_pct;
-      spm_wr_req_ready <= ($urandom % 100) < spm_ready_pct;
+      spm_wr_req_ready <= ($urandom % 100) < spm_wr_ready_pct;
     end
   end
 
@@ -539,8 +540,10 @@ module tb_dma;
         if (ring_enable != 0 && slot >= 0 && ($urandom % 100) < 20) begin
           ring_is_write[slot] = ($urandom % 3) == 0;
           ring_got[slot] = 0;
+          // Each slot writes its records to its own quarter of the region, because records of two
+          // slots to one address may land in either order.
           if (ring_is_write[slot]) begin
-            ring_addr[slot]  = RING_WRITE_BASE + 64 * ($urandom % 1024);
+            ring_addr[slot]  = RING_WRITE_BASE + 64 * (256 * slot + $urandom % 256);
             ring_beats[slot] = 1;
             ring_data[slot]  = random_beat();
           end else begin
@@ -603,6 +606,8 @@ module tb_dma;
   integer out_rd[NO_CTX+1];
   integer out_wr[NO_CTX+1];
   integer issued_after_kill = 0;
+  integer r_held = 0;
+  integer b_held = 0;
   integer watch_ctx = -1;
   logic [47:0] forbid_lo = '1;
   logic [47:0] forbid_hi = '0;
@@ -623,6 +628,10 @@ module tb_dma;
   always @(posedge clk) begin
     integer ctx;
     if (rst_n) begin
+      // read data and write responses must be taken on the cycle they are offered
+      if (rvalid && !rready) r_held++;
+      if (bvalid && !bready) b_held++;
+
       if (arvalid && arready) begin
         ctx = ctx_of_addr(araddr);
         if ((arid >= 32) != (ctx == NO_CTX))
@@ -962,6 +971,27 @@ module tb_dma;
     wait_ring_quiet();
     wait_idle();
     $display("tb_dma: reset in mid-traffic done at cycle %0d", cycle);
+
+    // ---- loads and stores together with ring traffic while the scratchpad write port is slow
+    u_mem.set_latency(8, 8);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    spm_wr_ready_pct = 10;
+    r_held = 0;
+    b_held = 0;
+    ring_enable = 1;
+    for (int i = 0; i < 8; i++) begin
+      tags[i] = 2 + i;
+      make_op(tags[i], i % 2, i, 1, 11, i / 4, `LMF_ST_CLEAN);
+      issue(tags[i]);
+    end
+    for (int i = 0; i < 8; i++) check_op(tags[i]);
+    wait_ring_quiet();
+    wait_idle();
+    spm_wr_ready_pct = 75;
+    if (r_held != 0) fail($sformatf("read data held off for %0d cycles", r_held));
+    if (b_held != 0) fail($sformatf("write responses held off for %0d cycles", b_held));
+    $display("tb_dma: loads and stores behind a slow scratchpad write port done at cycle %0d",
+             cycle);
 
     if (u_mem.protocol_errors != 0) fail("memory model saw protocol errors");
     if (errors == 0)
