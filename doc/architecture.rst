@@ -1486,8 +1486,10 @@ Row buffers
 The buffers are one ``lmf_ram_1r1w`` of 576 beats (36 chunks of 16 beats) by 624 bits, that is 16
 words of 39 bits. At full size it maps to 50 ``fakeregfile_128x64`` macros.
 
-- The write port is shared by arriving read beats and store staging. Staging goes first, and read
-  beats wait in a two-entry queue (``rready`` comes from that queue).
+- The write port is shared by arriving read beats and store staging. Read beats go first, so
+  ``rready`` and ``bready`` are high from the first cycle after reset and a beat is written on the
+  cycle after it is accepted. Staging waits instead, and scratchpad rows that return meanwhile are
+  held in a landing queue (four rows of one beat, or two longer rows).
 - The read port is shared by the drain and the write data channel, which take turns when both ask.
 - Single errors are corrected on the way out and not counted. A double error in a load stops
   the load before the row that holds the word is written, and the load completes ``ST_RESIDUE``,
@@ -1496,7 +1498,7 @@ words of 39 bits. At full size it maps to 50 ``fakeregfile_128x64`` macros.
 
 The drain assembles rows in two registers of ``LANES`` words, so one row is offered to the
 scratchpad while the next is read out of the buffer. At 256 lanes these are 20,480 flops, and the
-store staging register adds 10,240.
+store staging register and its landing queue add 30,720.
 
 Ordering
 ~~~~~~~~
@@ -1609,9 +1611,9 @@ after each address and a scratchpad write port that refuses one cycle in eight:
 The test prints ``DMA limb load: 4096 beats in 4829 cycles`` and checks both rates against the
 budget, counting ring beats in the second case. The first data arrives 522 cycles after issue.
 
-Stores run below one beat per cycle. Staging reads one row of more than one beat at a time and
-asks for the next when the staging register has at most four beats left. Two-beat rows (32 lanes)
-are the slowest case, at about 0.4 beat per cycle. Store throughput is not a target.
+Stores run below one beat per cycle. Staging asks for a row only when the landing queue has room
+for it and for every row still in flight, because scratchpad read data cannot be held off. Store
+throughput is not a target.
 
 Verification
 ~~~~~~~~~~~~
@@ -1630,11 +1632,13 @@ Verification
        read burst of three contexts, with clean loads and stores of two more alongside; a
        poisoned store word; a kill with loads and stores in flight and slow
        write responses; a translation error; reset in mid-traffic and an operation in the first
-       cycle after reset
+       cycle after reset; four loads and four stores with ring traffic, 8 cycles of latency and
+       scratchpad writes granted one cycle in ten. Read data and write responses must be taken
+       on the cycle they are offered throughout.
      - Verilator, Icarus
    * - ``dv/unit/dma_rate``
      - 256 lanes; the load rate above, then a 4,096-word store checked word by word (256 beats in
-       437 cycles with 40 to 80 cycles of latency)
+       444 cycles with 40 to 80 cycles of latency)
      - Verilator
    * - ``dv/unit/key`` (key and twiddle streamer)
      - also covers ``lmf_dma_ops``, ``lmf_dma_plan``, ``lmf_dma_xlt``, ``lmf_dma_ids`` and
