@@ -626,19 +626,19 @@ and compiling that at ``-O1`` took most of an hour on the shared host. The two s
      - 30,617
      - pass, page release in 277 cycles, the other contexts' work 13,458 cycles
    * - ``top_contain_throughput``
-     - 38,769
-     - fail: the data master holds off read data of ID 2 during the fault-free run, so neither
-       throughput figure is taken
+     - 55,608
+     - pass, the other contexts' work 13,475 cycles without the fault and 13,177 with it
    * - ``top_contain_shared_fill``
      - 12,274
      - pass, one table burst in each of the two fills
    * - ``top_contain_poison_refill``
-     - 78,977
-     - fail: the data master holds off read data of ID 0 during the refill, after eight patrol
-       reports of the poisoned page and before the refill's record
+     - 64,110
+     - pass, eight patrol reports of the poisoned page before the refill's record
    * - ``top_mixed_stream``
-     - 73,813
-     - fail: the data master holds off read data of ID 7 before the first record
+     - 167,042
+     - fail: every record and result matches, but in contexts 1, 4 to 7, 11, 12 and 15 the second
+       record is written before the host polls ``CPL_INDEX`` for the first, and the poll waits for
+       an exact match, so it times out
    * - ``top_target_ntt``, ``top_target_mul``
      - 
      - not yet run to completion, see below
