@@ -236,7 +236,8 @@ class Context:
 
         # The record is in memory before its write response, and the job completes only with that
         # response, so software waits for CPL_INDEX to pass the slot before it looks at the context.
-        self.bench.poll(self.reg("CPL_INDEX"), 0x1FFFF, self.phase << 16 | self.cpl_slot)
+        self.bench.line(f"poll_ring {self.reg('CPL_INDEX'):x} {self.cpl_log} "
+                        f"{self.phase << 16 | self.cpl_slot:x} 2000")
 
     def clear_fault(self):
         self.bench.write(self.reg("FAULT_CLEAR"), 1)

@@ -731,6 +731,26 @@ module lmf_top_harness #(
            ));
   endtask
 
+  // A ring index is a slot and a phase bit that flips on each wrap. The poll ends once the index is
+  // at the expected slot or up to a ring's length past it, because a context can write its next
+  // records before the host looks.
+  task automatic ring_poll(input logic [15:0] addr, input int log, input logic [31:0] value,
+                           input int tries);
+    logic [31:0] seen;
+    int position;
+    int expected;
+    int distance;
+    expected = (int'(value[16]) << log) | int'(value & ((32'd1 << log) - 1));
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      host.read(addr, seen);
+      position = (int'(seen[16]) << log) | int'(seen & ((32'd1 << log) - 1));
+      distance = (position - expected) & ((2 << log) - 1);
+      if (distance < (1 << log)) return;
+    end
+    report($sformatf("ring index 0x%04h still 0x%08h after %0d reads, waiting for 0x%08h", addr,
+                     seen, tries, value));
+  endtask
+
   // RINGS AND RECORDS
   task automatic doorbell(input int ctx, input int tail);
     reg_write(16'(CTX_BLOCK + 16'h100 * ctx + RING_TAIL), 32'(tail));
@@ -1041,6 +1061,9 @@ module lmf_top_harness #(
       end else if (command == "poll") begin
         void'($sscanf(text, "%s %h %h %h %d", command, a, b, c, d));
         reg_poll(16'(a), 32'(b), 32'(c), int'(d));
+      end else if (command == "poll_ring") begin
+        void'($sscanf(text, "%s %h %d %h %d", command, a, b, c, d));
+        ring_poll(16'(a), int'(b), 32'(c), int'(d));
       end else if (command == "wait") begin
         void'($sscanf(text, "%s %d", command, a));
         repeat (a) @(posedge clk);
