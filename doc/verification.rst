@@ -542,9 +542,8 @@ is aborted 400 cycles after the first table burst. A kill that dropped the bindi
 show as a second fill of the table. We count the bursts to the table with ``watch``.
 
 An error response on a fill completes each bound transform with ``ST_BUSERR``, which the scoreboard
-turns into ``LMF_FAULT_TWIDDLE`` for the NTT port. The fault code table of the interface
-specification names ``LMF_FAULT_KEY_BUS`` for every error response on the key master, so the two
-documents disagree for this case, and the test follows the scoreboard's table.
+turns into ``LMF_FAULT_TWIDDLE`` for the NTT port, as the fault code table of the interface
+specification gives for an error response on a twiddle table fill.
 
 In ``top_contain_poison_refill`` context 1 declares the whole scratchpad, so its LOADs are given the
 page that context 0 left with poison. The patrol report is seen at the ports only as the
