@@ -34,6 +34,7 @@ if [ -f "$testdir/test.f" ]; then
   params=()
   groups=()
   image=$out/obj
+  optimize=-O0
 else
   lanes=$(printf '%s\n' "${args[@]}" | sed -n 's/^+lanes=//p')
   pages=$(printf '%s\n' "${args[@]}" | sed -n 's/^+pages=//p')
@@ -45,15 +46,18 @@ else
   groups=(--output-groups $((lanes / 16)))
   image=$buildroot/$sim/lmf_top_${lanes}x$pages
   args+=(+test="$name")
+  optimize=-O1
 fi
 
 # BUILD
-# C++ is compiled at -O0 unless CXX_OPT says otherwise. Most simulations take seconds, and at -Os or
-# -O1 the compiler takes longer than the simulations save.
+# Unit tests compile their C++ at -O0, because most of them simulate for seconds and at -Os or -O1
+# the compiler takes longer than the simulations save. A shared top-level build serves a dozen runs
+# of tens of thousands of cycles each, which run about five times faster at -O1. CXX_OPT overrides
+# both.
 build() {
   case $sim in
     verilator)
-      verilator --binary --timing --assert -O2 -CFLAGS "${CXX_OPT:--O0}" -j "${BUILD_JOBS:-1}" \
+      verilator --binary --timing --assert -O2 -CFLAGS "${CXX_OPT:-$optimize}" -j "${BUILD_JOBS:-1}" \
         -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -DLMF_SVA --top-module $top \
         "${params[@]/#/-G}" -Mdir "$image" "${groups[@]}" "${files[@]}" "${sva[@]}"
       ;;
