@@ -372,7 +372,9 @@ the specification of the scoreboard and the memory manager.
    terms on its own slot records, because a slot stays open from its bind
    until its retire has been applied. A discarding retire that waits behind
    other contexts' retires therefore holds back the kill acknowledge and the
-   job release (mmu_kill_queued_retire).
+   job release (mmu_kill_queued_retire). A reservation answer taken in the
+   cycle in which the context closes is counted as charged, because its
+   discarding retire returns that charge later (mmu_kill_charge_race).
 8. A reissue waits for a free unit of the same kind and passes through issue
    but not through the table pipeline. It reuses the bound source versions, the
    destination version and the pages already popped. The entry holds the

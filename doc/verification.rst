@@ -291,7 +291,7 @@ Status
 ------
 
 Every 16-lane test passes in Verilator against the integrated ``lmf_top``, apart from the tests of the
-commands that need a proposed micro-operation and ``top_sequence_fault``. A build takes five to ten
+commands that need a proposed micro-operation. A build takes five to ten
 minutes, and a test then runs 7,000 to 52,000 cycles in under a minute.
 
 .. list-table::
@@ -346,13 +346,11 @@ minutes, and a test then runs 7,000 to 52,000 cycles in under a minute.
      - 4,962
      - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
    * - ``top_lwe_keyswitch_2048``
-     - 200,000
-     - fail: the opcode fault comes right after a two-limb ``KEY_LOAD``, and the context stays in KILL
-       with no record until the cycle limit
+     - 4,950
+     - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
    * - ``top_sequence_fault``
-     - 174,487
-     - fail: the first case gives its fault record, and after the second the context stays in KILL
-       with no record
+     - 6,597
+     - pass
    * - ``top_target_ntt``, ``top_target_mul``
      - 
      - not yet run to completion, see below
