@@ -2032,8 +2032,8 @@ The quota rule below relies on these rules for the memory manager:
   sent before the request. It may credit them when the reference drops, or it may hold the answer
   until its release engine has credited them.
 - A retire pulse of a writer that was charged but never issued returns its charge.
-- A charge whose answer was taken in the first cycle of the context's release is kept in the
-  context's shrunken peak, because its pages are returned later by the writer's discarding retire.
+- A request is not answered in the cycle in which its context's release begins. It is answered
+  later against the shrunken peak, so a charge never lands on a peak that did not count it.
 
 Quota rule
 ~~~~~~~~~~

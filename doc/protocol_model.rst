@@ -372,9 +372,10 @@ the specification of the scoreboard and the memory manager.
    terms on its own slot records, because a slot stays open from its bind
    until its retire has been applied. A discarding retire that waits behind
    other contexts' retires therefore holds back the kill acknowledge and the
-   job release (mmu_kill_queued_retire). A reservation answer taken in the
-   cycle in which the context closes is counted as charged, because its
-   discarding retire returns that charge later (mmu_kill_charge_race).
+   job release (mmu_kill_queued_retire). A reservation request of a closing
+   context is answered against the peak left after the close, because a
+   charge that the close did not count would later be refunded from a peak
+   that never held it (mmu_kill_charge_race).
 8. A reissue waits for a free unit of the same kind and passes through issue
    but not through the table pipeline. It reuses the bound source versions, the
    destination version and the pages already popped. The entry holds the

@@ -151,7 +151,12 @@ module lmf_mmu_rsv #(
       .m_data (head_tag)
   );
 
-  assign head_take = head_valid && !(charge_now && (rsp_ctx_reg == head_ctx));
+  // A request of a context whose release starts in this cycle waits one cycle and is answered
+  // against the shrunken peak. A fit taken now would be charged after the peak had shrunk without
+  // it, and the writer's refund would later take the peak below zero.
+  wire head_closing = (kill_start && (kill_start_ctx == head_ctx)) || (jrel_start && (jrel_start_ctx == head_ctx));
+
+  assign head_take = head_valid && !(charge_now && (rsp_ctx_reg == head_ctx)) && !head_closing;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,7 +186,6 @@ module lmf_mmu_rsv #(
   reg [      COUNT_W-1:0] plus;
   reg [      COUNT_W-1:0] minus;
   reg [      COUNT_W-1:0] add;
-  reg [      COUNT_W-1:0] pending;
   reg [      COUNT_W-1:0] used_now;
   reg [      COUNT_W-1:0] peak_now;
   reg [      COUNT_W-1:0] used_after;
@@ -203,13 +207,10 @@ module lmf_mmu_rsv #(
           ((gave_valid && (gave_ctx == c[CTX_W-1:0])) ? {{(COUNT_W - 4) {1'b0}}, gave_count} : {COUNT_W{1'b0}});
       add = (adm_take && (adm_req_ctx == c[CTX_W-1:0])) ? {1'b0, adm_req_pages} : {COUNT_W{1'b0}};
       start = (kill_start && (kill_start_ctx == c[CTX_W-1:0])) || (jrel_start && (jrel_start_ctx == c[CTX_W-1:0]));
-      pending = (head_take && head_fit && (head_ctx == c[CTX_W-1:0])) ? head_need[COUNT_W-1:0] : {COUNT_W{1'b0}};
       used_after = used_now + plus - minus;
       // A closing context keeps only what it still uses, and gives pages back as they return.
-      // An answer taken in the start cycle is charged one cycle later, after the peak has shrunk,
-      // so its pages are kept in the peak now. Otherwise their refund would take the peak below zero.
       if (start) begin
-        peak_after = used_after + pending + add;
+        peak_after = used_after + add;
       end else if (closing[c]) begin
         peak_after = peak_now - minus + add;
       end else begin
