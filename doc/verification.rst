@@ -554,7 +554,7 @@ Status
 ------
 
 Every 16-lane test passes in Verilator against the integrated ``lmf_top``, apart from the tests of the
-commands that need a proposed micro-operation and ``top_sequence_fault``. A build takes five to ten
+commands that need a proposed micro-operation. A build takes five to ten
 minutes, and a test then runs 7,000 to 52,000 cycles in under a minute.
 Every 16-lane test passes in Verilator against the integrated ``lmf_top``. A build takes five to ten
 minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds. The fault injection,
@@ -731,6 +731,11 @@ and compiling that at ``-O1`` took most of an hour on the shared host. The two s
      - fail: every record and result matches, but in contexts 1, 4 to 7, 11, 12 and 15 the second
        record is written before the host polls ``CPL_INDEX`` for the first, and the poll waits for
        an exact match, so it times out
+     - 4,950
+     - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
+   * - ``top_sequence_fault``
+     - 6,597
+     - pass
    * - ``top_target_ntt``, ``top_target_mul``
      - 
      - not yet run to completion, see below

@@ -151,7 +151,12 @@ module lmf_mmu_rsv #(
       .m_data (head_tag)
   );
 
-  assign head_take = head_valid && !(charge_now && (rsp_ctx_reg == head_ctx));
+  // A request of a context whose release starts in this cycle waits one cycle and is answered
+  // against the shrunken peak. A fit taken now would be charged after the peak had shrunk without
+  // it, and the writer's refund would later take the peak below zero.
+  wire head_closing = (kill_start && (kill_start_ctx == head_ctx)) || (jrel_start && (jrel_start_ctx == head_ctx));
+
+  assign head_take = head_valid && !(charge_now && (rsp_ctx_reg == head_ctx)) && !head_closing;
 
   always @(posedge clk) begin
     if (!rst_n) begin
