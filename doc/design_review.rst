@@ -24,7 +24,8 @@ covering test has not landed, the row says so.
        binding and is reissued in place.
      - Scoreboard directed tests of an in-place NTT with a younger writer of its source in flight and of
        an in-place multiply-accumulate (``dv/unit/sb_directed``), and the protocol models (``make
-       model``). The top-level retry tests have not landed.
+       model``). At the top, ``top_retry_inplace`` forces the failure on both and ``top_retry_second``
+       forces a second one.
    * - 2
      - Job 1 leaves twiddle table T (prime q1) tagged in a buffer. The host rewrites T for q2. Job 2 hits
        the tag and transforms with q1 twiddles while every residue check passes.
@@ -32,7 +33,7 @@ covering test has not landed, the row says so.
      - Dedicated twiddle slots tagged by address, length, prime and degree, valid only after a clean
        complete fill and only while a job that fetched them is live, plus a host invalidate register.
      - Streamer tag test with a table rewritten at the same address for a new prime (``dv/unit/key``).
-       The top-level back-to-back job test is ``top_twiddle_rewrite`` (see the known issues).
+       The top-level back-to-back job test is ``top_twiddle_rewrite``.
    * - 3
      - Context A is killed while its table fill is in flight. The discarded fill leaves the tag valid and
        context B's NTT uses stale words or waits forever.
@@ -49,15 +50,14 @@ covering test has not landed, the row says so.
      - ``rst_n`` is also the reset of the three AXI links. Halt bits and an idle status give a stop
        without reset.
      - Unit tests of reset in mid-traffic with an access in the first cycle after it (``dv/unit/host``,
-       ``dv/unit/dma``, ``dv/unit/key``). The top-level test is ``top_reset`` (see the known issues).
+       ``dv/unit/dma``, ``dv/unit/key``). The top-level test is ``top_reset``.
    * - 5
      - A faults with poison in its pages. B's LOAD takes one of them and the scrubber reads the row before
        B's burst lands, faulting B.
      - medium
      - The owner table keeps a committed bit. Only pages of committed versions are charged.
      - Reliability unit test of scrubber errors on committed and uncommitted pages (``dv/unit/rel``).
-       The top-level ``top_contain_poison_refill`` fails before the refill completes (see the known
-       issues).
+       At the top, ``top_contain_poison_refill`` runs the patrol scrubber over the refilled page.
    * - 6
      - An upset in the quotient multiply of the reduction satisfies the residue identity, so a wrong
        product passes.
@@ -101,13 +101,13 @@ covering test has not landed, the row says so.
        reference to the version that FREE unmaps.
      - Scoreboard directed tests of FREE behind a stalled reader and behind an in-flight writer
        (``dv/unit/sb_directed``) and the memory manager's FREE-behind-reader check (``dv/unit/mmu``).
-       The top-level test is ``top_free_hazard`` (see the known issues).
+       The top-level test is ``top_free_hazard``.
    * - 12
      - Context A's second JOB_BEGIN waits behind A's running job at the head of the admission queue and
        blocks every other context.
      - medium
      - A JOB_BEGIN joins the arrival order only after its own context's previous job completed.
-     - Context manager admission test (``dv/unit/ctx``).
+     - Context manager admission test (``dv/unit/ctx``). At the top, ``top_followup_admit``.
    * - 13
      - One fixed radix-4 forward wiring cannot transform odd log N or run the inverse from bit-reversed
        evaluation form.
@@ -123,7 +123,7 @@ covering test has not landed, the row says so.
        the whole range of every descriptor-supplied address before any burst, and a violation faults the
        context.
      - Expander window tests for LOAD, STORE, KEY_LOAD and a twiddle table (``dv/unit/cmd``). The
-       top-level test is ``top_addr_window`` (see the known issues).
+       top-level test is ``top_addr_window``.
    * - R2-2
      - An operand register of a multiplier flips after its residue was formed, and the other operand is a
        multiple of 127. The predicted and actual residues are both zero, so the wrong product passes.
@@ -138,8 +138,8 @@ covering test has not landed, the row says so.
      - The fault completion record, its interrupt and fault clear wait until every burst of the context
        has drained, write responses included. Pages may be freed earlier.
      - Context manager held-record test (``dv/unit/ctx``) and the DMA kill test, whose acknowledge
-       waits for the last write response (``dv/unit/dma``). The top-level test is ``top_abort`` (see the
-       known issues).
+       waits for the last write response (``dv/unit/dma``). At the top, ``top_abort`` and the
+       ``top_contain_*`` tests check that no burst of the context is open at its record.
    * - R2-4
      - An upset clears an adder's correction bit, leaving q + 5. The residue predicted from the same bit
        matches, so the non-canonical word is committed.
