@@ -426,6 +426,32 @@ so lint starts with ``lmf_top`` and the rest run beside it. Linting the unit fil
 would not shorten the run on two cores, and slang rejects ``lmf_dma_store`` at 16 lanes (a shift by
 the whole width of its stage register), so the units are linted at full size.
 
+CI time
+~~~~~~~
+
+We measured CI with ``taskset -c 0,1 env JOBS=2 bash .ci/run`` on a clean clone of the branch, on the
+shared 8-core host at a load of about 17 from other builds. It ended with ``75 passed, 0 failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall time
+   * - ``make lint``
+     - 393 s
+   * - ``make test``
+     - 2,265 s
+   * - ``make elab``
+     - 527 s
+   * - ``.ci/run`` in all
+     - 3,190 s
+
+In ``make test`` the two slots were busy for 4,515 s. The top-level tests took 1,996 s of that, of
+which the Icarus runs of ``top_reset`` (719 s) and ``top_regs`` (382 s) were the largest share and
+the two shared Verilator builds 232 s and 240 s. The 256-lane unit tests followed (``perm_full``
+344 s, ``ntt_target`` 208 s, ``mau_target`` 155 s, ``ntt_large`` 135 s), and every other test took
+under two minutes. Elab is led by ``lmf_top`` and the permutation unit at 16 lanes.
+
 Mutation testing
 ----------------
 
