@@ -816,27 +816,6 @@ residue that no longer matches, which the next consumer or the write port catche
 every output in its window matches the model with no error. The benches leave 15 percent of cycles
 empty, and a flip in an empty stage is masked. An upset is silent when a wrong word leaves without
 either sign, and every silent upset fails the test.
-Test runs
----------
-
-``make test`` runs ``dv/scripts/run_all.sh``. It lists every test directory of ``dv/unit`` and
-``dv/top`` with its simulators, runs the list ``JOBS`` at a time through ``dv/scripts/run_test.sh``
-and then the model self-check. It prints one line per test and simulator (``pass``, ``FAIL`` or
-``KNOWN`` with the log) and ends with ``N passed, N failed, N skipped``, the line that ``.ci/run``
-reads. A test whose preparation or build fails is reported as failed. A test named in
-``dv/known_failing.txt`` is reported as ``KNOWN`` and does not fail the run, so a test leaves that list
-as soon as it passes.
-
-A unit test is built from its own ``test.f`` and ``sva.f``. The top-level tests share one build of the
-harness for each simulator and pair of sizes, in ``build/test/<sim>/lmf_top_<LANES>x<PAGES>/``. The
-first test that needs a build makes it while the others wait on its lock, and a failed build fails
-every test that uses it. The runner puts those first tests and the Icarus top-level tests at the head
-of the list and the other top-level tests at its end.
-
-Verilator runs with ``--binary --timing --assert -O2 -DLMF_SVA`` and one build job per test. The C++
-is compiled at ``-O0``, which ``CXX_OPT`` overrides. We chose the level from the following runs, each
-with one build job on the shared 8-core host while other builds were running.
-
 .. list-table::
    :header-rows: 1
 
@@ -1052,6 +1031,32 @@ the write-port recheck catches an upset.
 The scratchpad word itself is held in ``g_lane[i].u_lane.g_bank[b].u_slice.u_ram`` (39 bits, in
 ``g_flops.memory`` below 4,096 bits and in ``g_macros.g_bank[0].g_slice[0].g_2048x39.u_macro.memory``
 at full size). SECDED corrects one flipped bit and poisons the word on two.
+
+Test runs
+---------
+
+``make test`` runs ``dv/scripts/run_all.sh``. It lists every test directory of ``dv/unit`` and
+``dv/top`` with its simulators, runs the list ``JOBS`` at a time through ``dv/scripts/run_test.sh``
+and then the model self-check. It prints one line per test and simulator (``pass``, ``FAIL`` or
+``KNOWN`` with the log) and ends with ``N passed, N failed, N skipped``, the line that ``.ci/run``
+reads. A test whose preparation or build fails is reported as failed. A test named in
+``dv/known_failing.txt`` is reported as ``KNOWN`` and does not fail the run, so a test leaves that list
+as soon as it passes.
+
+A unit test is built from its own ``test.f`` and ``sva.f``. The top-level tests share one build of the
+harness for each simulator and pair of sizes, in ``build/test/<sim>/lmf_top_<LANES>x<PAGES>/``. The
+first test that needs a build makes it while the others wait on its lock, and a failed build fails
+every test that uses it. The runner puts those first tests and the Icarus top-level tests at the head
+of the list and the other top-level tests at its end.
+
+Verilator runs with ``--binary --timing --assert -O2 -DLMF_SVA`` and one build job per test. The C++
+of a unit test is compiled at ``-O0`` and that of a shared top-level build at ``-O1``, and ``CXX_OPT``
+overrides both. We chose the levels from the following runs, each with one build job on the shared
+8-core host while other builds were running.
+
+.. list-table::
+   :header-rows: 1
+
    * - run
      - ``-O0``
      - ``-O1``
@@ -1081,9 +1086,10 @@ at full size). SECDED corrects one flipped bit and poisons the word on two.
      - 6.6 s
      - 23.2 s
 
-The nine 16-lane top-level tests run for about 270 s in all at ``-O0``. At ``-O1`` they would run
-about five times faster, which does not pay for the extra 270 s of each of the two builds. The unit
-simulations take under a second in Verilator. ``make top-target`` builds at ``-O1``, because its
+At ``-O1`` a top-level test runs about five times faster than at ``-O0``, for about 270 s more per
+build. With more than forty top-level tests on four shared builds, many of them running 30,000 to
+170,000 cycles, ``-O1`` gives the shorter run. Most unit simulations take under a second in
+Verilator, so the unit tests stay at ``-O0``. ``make top-target`` builds at ``-O1``, because its
 256-lane simulations run for minutes, and splits the model into 16 compiler units.
 
 Lint of ``lmf_top`` at full size takes 322 s, the NTT unit 47 s and every other build a few seconds,
