@@ -2130,7 +2130,7 @@ A ``MOD_LOWER`` descriptor naming sequence 14 switches a BFV ciphertext from Q t
 round(c / q_l), with q_l the last prime of its level. Over RNS this is exactly the arithmetic of
 ``RESCALE``, so the sequence is that of the rescale section with the same operands, key rows and
 operation table. The plaintext scale floor(Q / t) becomes about floor(Q / (q_l t)), and the noise
-becomes the old noise divided by q_l plus the rounding, at most (1 + |s|_1) / 2 per coefficient.
+becomes the old noise divided by q_l plus the rounding, at most (1 + ``|s|_1``) / 2 per coefficient.
 
 Modulus raising
 ~~~~~~~~~~~~~~~
@@ -2139,7 +2139,7 @@ Modulus raising
 step of CKKS bootstrapping. Each coefficient is brought to coefficient form, lifted to its centred
 representative in ``[-h, h]`` for h = floor(q_0 / 2), reduced modulo every prime and transformed. The
 result decrypts modulo Q to m + e + q_0 I for a small integer polynomial I, with each coefficient of
-I at most (1 + |s|_1) / 2.
+I at most (1 + ``|s|_1``) / 2.
 
 .. list-table::
    :header-rows: 1

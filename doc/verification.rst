@@ -70,7 +70,7 @@ then decrypts and decodes it. The slot error must stay below a bound built from 
 and rescaling bounds of the CKKS paper (Cheon, Kim, Kim and Song, "Homomorphic Encryption for
 Arithmetic of Approximate Numbers", 2017), divided by the scale. After key switching we add N times
 the coefficient bound of the switch, which is l N q 6 sigma / P for the key noise plus
-(1 + |s|_1) / 2 for the rounding.
+(1 + ``|s|_1``) / 2 for the rounding.
 
 Arithmetic that the interface specification does not yet give is taken from the opcode comments of
 the shared definitions and may change with it: ``EXTRACT`` writes the mask of sample ``IMM`` of
@@ -553,236 +553,246 @@ between the fault clear and context 1's record, and that no fault followed.
 Status
 ------
 
-Every 16-lane test passes in Verilator against the integrated ``lmf_top``, apart from the tests of the
-commands that need a proposed micro-operation. A build takes five to ten
-minutes, and a test then runs 7,000 to 52,000 cycles in under a minute.
-Every 16-lane test passes in Verilator against the integrated ``lmf_top``. A build takes five to ten
-minutes, and a test then runs 8,000 to 22,000 cycles in under ten seconds. The fault injection,
-containment and admission tests were run from one build of the harness with ``+casedir``, and the
-16-lane tests at 256 pages were run again on that build after the harness gained its injection and
-drain commands. The two external product tests at 512 pages were run again on a build of that harness
-at 512 pages.
-
-A few figures from these runs:
-
-- a forced or write-port residue failure costs one reissue, 4 cycles after the failed completion;
-- the cycle count of the fault record (admission to kill) is 501 to 661 for a failed LOAD, ``MUL`` or
-  ``KEY_LOAD``, and 804 for the watchdog against a budget of 800;
-- up to 16 bursts of the faulted context were open at once before its record (12 and 16 when the
-  two aborts were written), and none when the record was written;
-- a job over its quota got its record 114 cycles after its doorbell while three jobs waited.
-Every 16-lane test passes in Verilator against the integrated ``lmf_top`` with the shared builds, and
-``top_regs`` and ``top_reset`` also pass in Icarus. The cycle counts are those of the Verilator runs.
-In the 256-lane build for ``make top-target``, Verilator took 293 s and 2.3 GB to write 426 MB of C++,
-and compiling that at ``-O1`` took most of an hour on the shared host. The two simulations then took
-195 s and 256 s.
+The table gives every 16-lane top-level test with its shared build, the cycle count of its last
+script and its result in one run of ``bash .ci/run`` on a clean clone (six cores, ``JOBS=6``).
+``top_regs`` and ``top_reset`` also run in Icarus, which simulates the 16-lane block at about 40
+cycles a second. The tests that fail are those of ``dv/known_failing.txt``: the blind-rotation step
+and LWE key switching end with an ``LMF_FAULT_OPCODE`` record, because their microcode needs
+micro-operations that the block does not implement.
 
 .. list-table::
    :header-rows: 1
 
    * - test
+     - lanes x pages
      - cycles
      - result
-   * - ``top_regs``
-     - 10,817
-     - pass, Icarus pass
-   * - ``top_ext_product_1024``
-     - 15,156
-     - pass
-   * - ``top_ext_product_2048``
-     - 20,120
-     - pass
-   * - ``top_perm_raw``
-     - 16,983
-     - pass
-   * - ``top_free_hazard``
-     - 17,004
-     - pass
-   * - ``top_twiddle_rewrite``
-     - 22,215
-     - pass
-   * - ``top_reset``
-     - 20,882
-     - pass, Icarus pass
-   * - ``top_addr_window``
-     - 7,556
-     - pass
    * - ``top_abort``
-     - 12,110
-     - pass
-   * - ``top_cmux_1024``
-     - 36,048
-     - pass
-   * - ``top_cmux_2048``
-     - 51,229
-     - pass
-   * - ``top_sample_extract_1024``
-     - 7,204
-     - pass
-   * - ``top_sample_extract_2048``
-     - 8,584
-     - pass
-   * - ``top_blind_rotate_1024``, ``top_blind_rotate_2048``
-     - 4,855
-     - fail: ``LMF_FAULT_OPCODE`` record, because ``MONO_SUB_INDIRECT`` is not implemented
-   * - ``top_lwe_keyswitch_1024``
-     - 4,962
-     - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
-   * - ``top_lwe_keyswitch_2048``
-     - 73,634
-     - fail: the opcode fault comes right after a two-limb ``KEY_LOAD``, and the context stays in KILL
-       with no record for the 60,000 cycles the test waits
-   * - ``top_sequence_fault``
-     - 174,487
-     - fail: the first case gives its fault record, and after the second the context stays in KILL
-       with no record
-   * - ``top_rescale_1024``
-     - 23,209
-     - pass
-   * - ``top_rescale_4096``
-     - 37,227
-     - pass
-   * - ``top_mod_lower_1024``
-     - 8,785
-     - pass
-   * - ``top_mod_lower_4096``
-     - 13,139
-     - pass
-   * - ``top_mod_raise_1024``
-     - 15,045
-     - pass
-   * - ``top_mod_raise_4096``
-     - 38,452
-     - pass
-   * - ``top_bfv_mod_switch_1024``
-     - 14,754
-     - pass
-   * - ``top_bfv_mod_switch_4096``
-     - 37,227
-     - pass
-   * - ``top_keyswitch_1024``
-     - 37,378
-     - pass
-   * - ``top_keyswitch_4096``
-     - 71,874
-     - pass
-   * - ``top_cmult_1024``
-     - 48,761
-     - pass
-   * - ``top_cmult_4096``
-     - 98,241
-     - pass
-   * - ``top_rotate_1024``
-     - 43,221
-     - pass
-   * - ``top_rotate_4096``
-     - 80,425
-     - pass
-   * - ``top_retry_inplace``
-     - 19,468
-     - pass
-   * - ``top_retry_second``
-     - 15,259
-     - pass
-   * - ``top_contain_uncorr``
-     - 14,153
-     - pass
-   * - ``top_contain_uncorr_stored``
-     - 13,069
-     - pass
-   * - ``top_contain_data_read``
-     - 13,754
-     - pass
-   * - ``top_contain_data_write``
-     - 14,332
-     - pass
-   * - ``top_contain_key_read``
-     - 14,115
-     - pass
-   * - ``top_contain_watchdog``
-     - 13,845
-     - pass
-   * - ``top_contain_abort``
-     - 13,648
-     - pass
+     - 16 x 256
+     - 11,858
+     - pass in Verilator
    * - ``top_abort_key``
-     - 16,880
-     - pass
-   * - ``top_quota_wait``
-     - 21,016
-     - pass
-   * - ``top_followup_admit``
-     - 19,050
-     - pass
-   * - ``top_contain_release``
-     - 30,617
-     - pass, page release in 277 cycles, the other contexts' work 13,458 cycles
-   * - ``top_contain_throughput``
-     - 55,608
-     - pass, the other contexts' work 13,475 cycles without the fault and 13,177 with it
-   * - ``top_contain_shared_fill``
-     - 12,274
-     - pass, one table burst in each of the two fills
+     - 16 x 256
+     - 16,732
+     - pass in Verilator
+   * - ``top_addr_window``
+     - 16 x 256
+     - 7,569
+     - pass in Verilator
+   * - ``top_bfv_mod_switch_1024``
+     - 16 x 512
+     - 14,664
+     - pass in Verilator
+   * - ``top_bfv_mod_switch_4096``
+     - 16 x 1024
+     - 37,164
+     - pass in Verilator
+   * - ``top_blind_rotate_1024``
+     - 16 x 512
+     - 7,284
+     - fail in Verilator, known failing
+   * - ``top_blind_rotate_2048``
+     - 16 x 512
+     - 7,284
+     - fail in Verilator, known failing
+   * - ``top_cmult_1024``
+     - 16 x 512
+     - 48,689
+     - pass in Verilator
+   * - ``top_cmult_4096``
+     - 16 x 2048
+     - 98,194
+     - pass in Verilator
+   * - ``top_cmux_1024``
+     - 16 x 512
+     - 38,495
+     - pass in Verilator
+   * - ``top_cmux_2048``
+     - 16 x 512
+     - 53,391
+     - pass in Verilator
+   * - ``top_contain_abort``
+     - 16 x 256
+     - 13,542
+     - pass in Verilator
+   * - ``top_contain_data_read``
+     - 16 x 256
+     - 13,661
+     - pass in Verilator
+   * - ``top_contain_data_write``
+     - 16 x 256
+     - 14,419
+     - pass in Verilator
+   * - ``top_contain_key_read``
+     - 16 x 256
+     - 13,854
+     - pass in Verilator
    * - ``top_contain_poison_refill``
+     - 16 x 256
      - 64,110
-     - pass, eight patrol reports of the poisoned page before the refill's record
+     - pass in Verilator
+   * - ``top_contain_release``
+     - 16 x 2048
+     - 33,433
+     - pass in Verilator
+   * - ``top_contain_shared_fill``
+     - 16 x 2048
+     - 12,281
+     - pass in Verilator
+   * - ``top_contain_throughput``
+     - 16 x 2048
+     - 58,677
+     - pass in Verilator
+   * - ``top_contain_uncorr``
+     - 16 x 256
+     - 13,900
+     - pass in Verilator
+   * - ``top_contain_uncorr_stored``
+     - 16 x 256
+     - 13,718
+     - pass in Verilator
+   * - ``top_contain_watchdog``
+     - 16 x 256
+     - 14,211
+     - pass in Verilator
+   * - ``top_ext_product_1024``
+     - 16 x 512
+     - 17,769
+     - pass in Verilator
+   * - ``top_ext_product_2048``
+     - 16 x 512
+     - 22,642
+     - pass in Verilator
+   * - ``top_followup_admit``
+     - 16 x 256
+     - 18,836
+     - pass in Verilator
+   * - ``top_free_hazard``
+     - 16 x 256
+     - 16,993
+     - pass in Verilator
+   * - ``top_keyswitch_1024``
+     - 16 x 512
+     - 37,381
+     - pass in Verilator
+   * - ``top_keyswitch_4096``
+     - 16 x 2048
+     - 71,753
+     - pass in Verilator
+   * - ``top_lwe_keyswitch_1024``
+     - 16 x 512
+     - 7,396
+     - fail in Verilator, known failing
+   * - ``top_lwe_keyswitch_2048``
+     - 16 x 512
+     - 7,310
+     - fail in Verilator, known failing
    * - ``top_mixed_stream``
-     - 167,042
-     - fail: every record and result matches, but in contexts 1, 4 to 7, 11, 12 and 15 the second
-       record is written before the host polls ``CPL_INDEX`` for the first, and the poll waits for
-       an exact match, so it times out
-     - 4,950
-     - fail: ``LMF_FAULT_OPCODE`` record, because ``MAC_BROADCAST`` is not implemented
+     - 16 x 2048
+     - 93,094
+     - pass in Verilator
+   * - ``top_mod_lower_1024``
+     - 16 x 512
+     - 8,866
+     - pass in Verilator
+   * - ``top_mod_lower_4096``
+     - 16 x 1024
+     - 13,240
+     - pass in Verilator
+   * - ``top_mod_raise_1024``
+     - 16 x 512
+     - 14,857
+     - pass in Verilator
+   * - ``top_mod_raise_4096``
+     - 16 x 1024
+     - 38,635
+     - pass in Verilator
+   * - ``top_perm_raw``
+     - 16 x 256
+     - 16,944
+     - pass in Verilator
+   * - ``top_quota_wait``
+     - 16 x 256
+     - 21,363
+     - pass in Verilator
+   * - ``top_regs``
+     - 16 x 256
+     - 10,817
+     - pass in Verilator, pass in Icarus
+   * - ``top_rescale_1024``
+     - 16 x 512
+     - 23,181
+     - pass in Verilator
+   * - ``top_rescale_4096``
+     - 16 x 1024
+     - 37,164
+     - pass in Verilator
+   * - ``top_reset``
+     - 16 x 256
+     - 21,190
+     - pass in Verilator, pass in Icarus
+   * - ``top_retry_inplace``
+     - 16 x 256
+     - 19,776
+     - pass in Verilator
+   * - ``top_retry_second``
+     - 16 x 256
+     - 15,130
+     - pass in Verilator
+   * - ``top_rotate_1024``
+     - 16 x 512
+     - 43,298
+     - pass in Verilator
+   * - ``top_rotate_4096``
+     - 16 x 2048
+     - 81,655
+     - pass in Verilator
+   * - ``top_sample_extract_1024``
+     - 16 x 512
+     - 9,884
+     - pass in Verilator
+   * - ``top_sample_extract_2048``
+     - 16 x 512
+     - 11,164
+     - pass in Verilator
    * - ``top_sequence_fault``
-     - 6,597
-     - pass
-   * - ``top_target_ntt``, ``top_target_mul``
-     - 
-     - not yet run to completion, see below
+     - 16 x 512
+     - 6,604
+     - pass in Verilator
+   * - ``top_twiddle_rewrite``
+     - 16 x 256
+     - 21,896
+     - pass in Verilator
 
-The rows from ``top_cmux_1024`` to ``top_sequence_fault`` were run from one Verilator build of the
-harness at 16 lanes and 512 pages, which these tests share, with each test's case directory given by
-``+casedir``.
-The CKKS and BFV rows from ``top_rescale_1024`` to ``top_rotate_4096`` were run from the shared
-builds at 16 lanes and 512, 1,024 and 2,048 pages, as the test list gives for each.
+A few figures from these runs:
 
-The release, shared fill and mixed stream rows were run from one build of the harness at 16 lanes and
-2,048 pages, and the refill row from one at 256 pages, both with the ``watch``, ``mark`` and ``scrub``
-commands in place. ``top_contain_uncorr_stored``, ``top_contain_abort``, ``top_quota_wait`` and
-``top_regs`` still pass on that 256-page build.
+- a forced or write-port residue failure costs one reissue, 4 cycles after the failed completion
+  (``top_retry_inplace``);
+- the cycle count of the fault record (admission to kill) is 501 to 661 for a failed LOAD, ``MUL`` or
+  ``KEY_LOAD``, and 804 for the watchdog against a budget of 800 (``top_contain_*``);
+- up to 16 bursts of the faulted context are open at once before its record, and none when the record
+  is written;
+- a job over its quota gets its record 114 cycles after its doorbell while three jobs wait
+  (``top_quota_wait``);
+- the pages of a context holding 1,904 of 2,048 pages are back in use 277 cycles after its abort
+  (``top_contain_release``), and the other contexts' work takes 13,475 cycles without a fault and
+  13,177 with one (``top_contain_throughput``).
 
-Icarus runs the whole block at about 20 cycles a second, so every top-level test names Verilator only
-in its ``sims`` file. The script interpreter and the record and image checks were also brought up in
-Icarus against a port stub. The checker was brought up against a stub that issues random legal
-traffic with reset in mid-traffic, and it fired on an ID out of range and on a misplaced ``WLAST``.
-   * - ``top_target_ntt``
-     - 51,696
-     - pass at 256 lanes
-   * - ``top_target_mul``
-     - 39,892
-     - correct result, 296 cycles against the 284-cycle target
-
-Icarus runs the 16-lane block at about 40 cycles a second (``top_regs`` in 256 s, ``top_reset`` in
-626 s), so the other top-level tests name Verilator only in their ``sims`` file. The checker was
-brought up against a stub that issues random legal traffic with reset in mid-traffic, and it fired on
-an ID out of range and on a misplaced ``WLAST``.
+The 256-lane target tests run under ``make top-target`` and are not part of ``make test``, because
+their build takes most of an hour. Verilator took 293 s and 2.3 GB to write 426 MB of C++ for it.
+``top_target_ntt`` passed (4,692 cycles cold and 4,719 prefetched against 4,800), and
+``top_target_mul`` gave the model's product in 296 cycles against 284.
 
 The following top-level tests have not landed:
 
 - an uncorrectable word in a twiddle slot shared by two contexts;
 - the fault campaign of 2,000 upsets on scratchpad outputs and multiplier lanes during a mixed CKKS
   and TFHE stream;
-- a page quota exhausted while jobs wait, quota rejection and an under-declared peak;
-- several contexts at once, a follow-up JOB_BEGIN of a busy context, and twiddle tables rewritten
-  across two contexts;
-- error responses on data, key and ring bursts, the watchdog, and a full completion ring;
-- the procedure commands other than ``EXT_PRODUCT``, ``CMUX``, ``SAMPLE_EXTRACT``, ``BLIND_ROTATE`` and
-  ``LWE_KEYSWITCH``, whose microcode has not been written;
-- an under-declared peak;
-- twiddle tables rewritten across two contexts;
+- an under-declared peak, and twiddle tables rewritten across two contexts;
 - error responses on ring bursts, and a full completion ring;
-- every procedure command other than ``EXT_PRODUCT``, whose microcode has not been written;
-- ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` at the top level.
+- ``PACK``, a bootstrap, the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
+  by a job of another degree and other primes;
+- ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` as raw micro-operations at the top level.
 
 Upsets
 ------
@@ -816,6 +826,7 @@ residue that no longer matches, which the next consumer or the write port catche
 every output in its window matches the model with no error. The benches leave 15 percent of cycles
 empty, and a flip in an empty stage is masked. An upset is silent when a wrong word leaves without
 either sign, and every silent upset fails the test.
+
 .. list-table::
    :header-rows: 1
 
