@@ -6,7 +6,7 @@ abc pdr
 
 [script]
 read_verilog -lib lmf_ram_sp.v
-read_verilog -sv gold_lmf_secded_dec.v gold_lmf_key_twid.v key_twid_view.sv
+read_verilog -sv gold_lmf_secded_dec.v gold_lmf_res127.v gold_lmf_key_twid.v key_twid_view.sv
 hierarchy -top key_twid_view
 proc
 flatten
@@ -16,7 +16,7 @@ rename key_twid_view gold
 design -stash gold
 
 read_verilog -lib lmf_ram_sp.v
-read_verilog -sv gate_lmf_secded_dec.v gate_lmf_key_twid.v key_twid_view.sv
+read_verilog -sv gate_lmf_secded_dec.v gate_lmf_res127.v gate_lmf_key_twid.v key_twid_view.sv
 hierarchy -top key_twid_view
 proc
 flatten
@@ -36,7 +36,9 @@ setundef -zero -init
 lmf_defs.vh gold/rtl/include/lmf_defs.vh
 lmf_ram_sp.v gold/rtl/common/lmf_ram_sp.v
 gold_lmf_secded_dec.v gold/rtl/common/lmf_secded_dec.v
+gold_lmf_res127.v gold/rtl/common/lmf_res127.v
 gold_lmf_key_twid.v gold/rtl/key/lmf_key_twid.v
 gate_lmf_secded_dec.v gate/rtl/common/lmf_secded_dec.v
+gate_lmf_res127.v gate/rtl/common/lmf_res127.v
 gate_lmf_key_twid.v gate/rtl/key/lmf_key_twid.v
 key_twid_view.sv key_twid_view.sv

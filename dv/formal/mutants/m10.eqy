@@ -1,11 +1,11 @@
 [gold]
-read_verilog -sv -I gold/rtl/include gold/rtl/ntt/lmf_ntt_plan.v gold/rtl/ntt/lmf_ntt_ctrl.v
+read_verilog -sv -I gold/rtl/include gold/rtl/common/lmf_res127.v gold/rtl/ntt/lmf_ntt_plan.v gold/rtl/ntt/lmf_ntt_ctrl.v
 prep -flatten -top lmf_ntt_ctrl
 memory_map
 opt_clean
 
 [gate]
-read_verilog -sv -I gate/rtl/include gate/rtl/ntt/lmf_ntt_plan.v gate/rtl/ntt/lmf_ntt_ctrl.v
+read_verilog -sv -I gate/rtl/include gate/rtl/common/lmf_res127.v gate/rtl/ntt/lmf_ntt_plan.v gate/rtl/ntt/lmf_ntt_ctrl.v
 prep -flatten -top lmf_ntt_ctrl
 memory_map
 opt_clean
