@@ -182,6 +182,15 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   at about 40 cycles a second.
 - CI takes about 32 minutes on six cores, three times the ten-minute aim. On two cores (`taskset -c
   0,1`, `JOBS=2`) lint, test and elab took 222 s, 2,307 s and 515 s, 51 minutes before the mutants,
-  so the whole run is over an hour there. Most of the time goes to the four shared top-level builds, the two Icarus
-  top-level runs and the 256-lane unit tests.
+  so the whole run is over an hour there. Most of the time goes to the four shared top-level builds,
+  the two Icarus top-level runs and the 256-lane unit tests.
+- `make coverage`, `make formal` and `make pnr` do not exist yet.
+- The NTT is tested at 65,536 points only at 256 lanes, and the NTT-based product against the
+  schoolbook product only up to 16,384 points.
+- The memory manager allocates about one page-list block every 4 cycles (about 2 pages per cycle),
+  above what the units can fill but below one block per cycle.
+- The reliability unit kills one context at a time, so the time to free pages when many contexts fault
+  together has not been measured.
+- The DMA load rate is held to 96 % of one beat per cycle rather than 97 %, because two cycles pass
+  between a burst's last beat and the next address on its ID.
 - The five directed memory manager testbenches each carry a copy of the same harness.
