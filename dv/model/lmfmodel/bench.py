@@ -236,8 +236,7 @@ class Context:
 
         # The record is in memory before its write response, and the job completes only with that
         # response, so software waits for CPL_INDEX to pass the slot before it looks at the context.
-        self.bench.line(f"poll_ring {self.reg('CPL_INDEX'):x} {self.cpl_log} "
-                        f"{self.phase << 16 | self.cpl_slot:x} 2000")
+        self.bench.poll_ring(self.reg("CPL_INDEX"), self.cpl_log, self.phase << 16 | self.cpl_slot)
 
     def clear_fault(self):
         self.bench.write(self.reg("FAULT_CLEAR"), 1)
@@ -393,6 +392,10 @@ class Bench:
 
     def poll(self, address, mask, value, tries=2000):
         self.line(f"poll {address:x} {mask:x} {value:x} {tries}")
+
+    def poll_ring(self, address, log, value, tries=2000):
+        """Poll a ring index until it is at the slot of value or up to a ring's length past it."""
+        self.line(f"poll_ring {address:x} {log} {value:x} {tries}")
 
     def wait(self, cycles):
         self.line(f"wait {cycles}")
