@@ -1629,11 +1629,13 @@ address and value, every directory word included, for software to write through 
    * - ``SEQ``
      - command
    * - 0
-     - ``CMULT``, CKKS or BFV tensor product with relinearization, before a ``RESCALE`` by P
+     - ``CMULT``, CKKS or BFV tensor product with relinearization, digits of one prime and one
+       special prime
    * - 1
-     - ``ROTATE``, automorphism X to X^k with key switching, before a ``RESCALE`` by P
+     - ``ROTATE``, automorphism X to X^k with key switching, digits of one prime and one special
+       prime
    * - 2
-     - ``KEYSWITCH``, hybrid key switching with one prime per digit, before a ``RESCALE`` by P
+     - ``KEYSWITCH``, hybrid key switching with digits of one prime and one special prime
    * - 3
      - ``RESCALE``, CKKS rescale by the last prime
    * - 4
@@ -1656,6 +1658,12 @@ address and value, every directory word included, for software to write through 
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
    * - 14
      - ``MOD_LOWER`` as BFV modulus switching with rounding
+   * - 16, 17
+     - ``KEYSWITCH`` with digits of 2 or 3 primes and as many special primes
+   * - 18, 19
+     - ``CMULT`` with digits of 2 or 3 primes and as many special primes
+   * - 20, 21
+     - ``ROTATE`` with digits of 2 or 3 primes and as many special primes
    * - 11
      - ``PACK``, not yet written: its entry is empty and a descriptor naming it faults with
        ``LMF_FAULT_OPCODE``
@@ -2028,9 +2036,9 @@ The pair of one prime is one run of two limbs, so every limb operation of these 
 both polynomials.
 
 An output run must either equal the input run or not overlap it, and must not overlap a scratch
-run. Rescale and modulus raise need
-per-prime constants that no ``CNST`` source gives, so they read them from a small key table of
-constant limbs (every word of a limb equal) that software writes once per parameter set.
+run. Rescale, modulus raise and key switching need per-prime constants that no ``CNST`` source
+gives, so they read them from a key table of constant limbs (every word of a limb equal) that
+software writes once per parameter set.
 
 Rescale
 ~~~~~~~
@@ -2187,20 +2195,70 @@ The sequence emits 5P + 3 micro-operations.
 Key switching
 ~~~~~~~~~~~~~
 
-``KEYSWITCH`` is hybrid RNS key switching of one polynomial d, with one prime per digit
-(dnum = l digits for a ciphertext of level l) and one special prime P. It returns the pair
-(sum of d_j k0_j, sum of d_j k1_j) over Q P, where d_j is the residue of d modulo q_j lifted to
-every prime and (k0_j, k1_j) encrypts P g_j s' under s, with g_j = (Q / q_j) [(Q / q_j)^-1]_(q_j).
-A ``RESCALE`` by P with V = l + 1 then finishes the switch (the ModDown step), and its result
-decrypts under s to d s' plus the key noise divided by P and the rounding of the rescale.
-Relinearization is the case s' = s^2, and a rotation by X to X^k is the case s' = s(X^k) after
-an automorphism of c1.
+``KEYSWITCH`` is hybrid RNS key switching of one polynomial d over Q = q_0 ... q_(L-1). Q is split
+into dnum digits of alpha consecutive primes, so digit j has the modulus D_j = q_(j alpha) ...
+q_(j alpha + alpha - 1) and L = alpha dnum. The k = alpha special primes p_0 ... p_(k-1) have the
+product P, which is larger than every D_j. The job's parameter block lists the primes of Q followed
+by the special primes, T = L + k primes in all, and p_s has prime index L + s. A ciphertext at a lower
+level is switched in a job whose parameter block lists its own primes followed by the special primes.
 
-P is the last prime of the job's parameter block, so V is the job's prime count and l = V - 1.
-A ciphertext at a lower level is switched in a job whose parameter block lists its own primes
-followed by P. V must be 3 to 7, because digit 0 has its own loop and the key rows of a digit must
-fit the 14 limbs that the operand expression steps over. Digits of more than one prime are not offered, because their base
-conversion needs one constant per source and target prime, which no ``CNST`` source gives.
+The command returns (c0, c1) over Q with c0 + c1 s = d s' + e. The key row of digit j is a pair
+(k0_j, k1_j) over Q P with k0_j + k1_j s = P g_j s' + e_j, where
+g_j = (Q / D_j) [(Q / D_j)^-1]_(D_j). Relinearization is the case s' = s^2, and a rotation by X to X^k
+is the case s' = s(X^k) after an automorphism of c1.
+
+The command works in two steps, both in its microcode.
+
+- Digit extension and key products. For each prime q_i of digit j the sequence forms
+  y_i = [d (D_j / q_i)^-1]_(q_i) in coefficient form. For every prime t of Q and P it lifts each y_i
+  with ``BCONV`` and sums y_i (D_j / q_i) mod q_t with ``MUL`` and ``MAC``. This is the integer
+  d~_j = [d]_(D_j) + u_j D_j with 0 <= u_j < alpha, reduced modulo q_t. The multiple u_j D_j
+  vanishes against P g_j modulo Q P. The sum is transformed, multiplied by the key row and
+  accumulated into c over Q P. The digit's own primes take the same path and get back exactly d.
+- ModDown. For every special prime the sequence forms y_s = [c (P / p_s)^-1]_(p_s) in coefficient
+  form. For every prime q_i of Q it returns c P^-1 - sum of y_s p_s^-1 modulo q_i, which is
+  (c - w) / P for the integer w = sum of y_s P / p_s in [0, k P). Each coefficient of c0 and c1 is
+  therefore round(c / P) minus an integer from 0 to k.
+
+The result decrypts to d s' plus the key noise sum of d~_j e_j divided by P, plus at most
+k (1 + ``|s|_1``) from ModDown. Each d~_j lies in [0, alpha D_j).
+
+One sequence serves each digit size, with k = alpha.
+
+.. list-table::
+   :header-rows: 1
+
+   * - alpha and k
+     - ``KEYSWITCH``
+     - ``CMULT``
+     - ``ROTATE``
+     - largest dnum
+     - largest L
+   * - 1
+     - 2
+     - 0
+     - 1
+     - 6
+     - 6
+   * - 2
+     - 16
+     - 18
+     - 20
+     - 6
+     - 12
+   * - 3
+     - 17
+     - 19
+     - 21
+     - 3
+     - 9
+
+The limits come from the handle and table layouts below. dnum must be at most 6, because the
+accumulator of one prime steps through 2 (dnum + 1) handles of a 14-handle row. L + k + 1 must be at
+most 15, because a row of the conversion table holds k + 1 + L constants. The last scratch handle,
+h + 14T + 2 dnum + 6 for the scratch base h, must be at most 255. A dnum of zero faults with
+``LMF_FAULT_PARAM`` when the header is read, and a job with fewer than T primes faults with
+``LMF_FAULT_PARAM`` at the first operation on prime T - 1. Primes after the first T are not used.
 
 .. list-table::
    :header-rows: 1
@@ -2210,55 +2268,121 @@ conversion needs one constant per source and target prime, which no ``CNST`` sou
    * - handle base 0 (h0)
      - input d, one limb per prime of Q in h0 + i, evaluation form
    * - handle base 1 (h1)
-     - output of V limb pairs over Q and P, evaluation form
+     - output of L limb pairs over Q, evaluation form. It must not overlap h0 or the scratch run.
    * - handle base 2 (h2)
-     - scratch run of 6 handles, unmapped at the end
+     - scratch run of 14T + 2 dnum + 7 handles, unmapped at the end
    * - host address 0, stride 0
-     - key, k0 and k1 of digit j for prime t at ``address + (14j + 2t) * stride`` and the next
-       stride, in evaluation form and not in Montgomery form
-   * - other operands
+     - key, limb c of the row of digit j for prime t at ``address + (14 (T - 1 - t) + 2j + c) * stride``
+   * - host address 1, stride 1
+     - conversion table of the parameter set
+   * - immediate 1
+     - bits [23:16] dnum
+   * - handle bases 3 to 7, immediate 0
      - not used
 
-The digit is lifted by ``BCONV`` onto a zero limb, which leaves a factor 2^32, and the multiply by
-the key takes it out again. The sequence emits (V - 1)(6V + 1) + 1 micro-operations (76 for V = 4).
+Key limbs are in evaluation form and in Montgomery form (k 2^32 mod q_t), because ``MAC`` multiplies by
+2^-32. Limbs 2 dnum to 13 of each 14-limb key row are not read, so they can hold another key.
+
+The conversion table holds constant limbs (every word of a limb equal). It depends only on the primes
+and alpha, so software writes it once per parameter set, and the three commands share it. Limb n is
+at ``address + n * stride``, and limbs not listed are not read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - limb n
+     - constant, modulo the prime of the limb
+   * - p, for a prime q_p of Q in digit j
+     - (D_j / q_p)^-1 2^32
+   * - L + s, for the special prime p_s
+     - (P / p_s)^-1 2^32
+   * - 16 + 15r + s, for s = 0 to k - 1, row r = T - 1 - i of a prime q_i of Q
+     - -p_s^-1
+   * - 16 + 15r + k, row r of a prime q_i of Q
+     - P^-1 2^32
+   * - 16 + 15r + k + 1 + i, for every prime q_i of Q, row r = T - 1 - t of any prime t
+     - D_j / q_i for the digit j of q_i
+
+The sequence emits these micro-operations. Rows are taken from r = 0, so the special primes come
+first and the accumulators of the special primes sit at handles that do not depend on dnum. A(j, r)
+stands for the pair h2 + 19 + 14r + 2j, and the accumulator of row r after the last digit is
+A(dnum, r).
 
 .. list-table::
    :header-rows: 1
 
    * - micro-operations
      - operands
-   * - for j = 0 to V - 2: ``NTT_INV``
-     - ``DST`` h2, ``SRC0`` h0 + j, ``PIDX`` j
-   * - and for t = 0 to V - 1: ``KEY_LOAD``
-     - ``DST`` h2 + 1 (``CNT`` 1), key of digit j for prime t
+   * - for j = 0 to dnum - 1, for i = j alpha + a, a = 0 to alpha - 1: ``KEY_LOAD``
+     - ``DST`` h2 + 10, table limb i, ``PIDX`` i
+   * - and ``NTT_INV``, ``MUL``
+     - ``DST`` h2 + a, ``SRC0`` h0 + i, then times h2 + 10
+   * - and for r = 0 to T - 1, prime t = T - 1 - r: ``KEY_LOAD``
+     - ``DST`` h2 + 4 (``CNT`` 1), key row of digit j for prime t, ``PIDX`` t
+   * - and ``KEY_LOAD``
+     - ``DST`` h2 + 6 (``CNT`` alpha - 1), table limbs from 16 + 15r + k + 1 + j alpha
    * - and ``SUB``
-     - ``DST`` h2 + 3, ``SRC0`` and ``SRC1`` h2 + 1 (a zero limb of prime t)
-   * - and ``BCONV``
-     - ``DST`` h2 + 4, ``SRC0`` h2, ``SRC2`` h2 + 3, ``IMM`` j, ``CNST`` 2^64 mod q_t
+     - ``DST`` A(0, r), ``SRC0`` and ``SRC1`` h2 + 4 (``CNT`` 1), a zero pair
+   * - and for a = 0 to alpha - 1: ``BCONV``
+     - ``DST`` h2 + 10, ``SRC0`` h2 + a, ``SRC2`` A(0, r), ``IMM`` j alpha + a, ``CNST`` 2^64 mod q_t
+   * - and ``MUL`` for a = 0, ``MAC`` after
+     - ``DST`` h2 + 11, ``SRC0`` h2 + 10, ``SRC1`` h2 + 6 + a, ``SRC2`` h2 + 11 for ``MAC``
    * - and ``NTT_FWD``
-     - ``DST`` and ``SRC0`` h2 + 4
-   * - and ``COPY``
-     - ``DST`` h2 + 5, ``SRC0`` h2 + 4
-   * - and ``MUL`` for j = 0, ``MAC`` after
-     - ``DST`` h1 + 2t (``CNT`` 1), ``SRC0`` h2 + 4, ``SRC1`` h2 + 1, ``SRC2`` h1 + 2t for ``MAC``
+     - ``DST`` and ``SRC0`` h2 + 11
+   * - and ``MAC``, c = 0 and 1
+     - ``DST`` A(j + 1, r) + c, ``SRC0`` h2 + 11, ``SRC1`` h2 + 4 + c, ``SRC2`` A(j, r) + c
+   * - and ``FREE``, twice
+     - A(j, r), then A(0, r) (``CNT`` 1)
    * - ``FREE``
-     - h2 to h2 + 5
+     - h2 to h2 + 7
+   * - for s = 0 to k - 1, prime L + s, row k - 1 - s: ``KEY_LOAD``
+     - ``DST`` h2 + 10, table limb L + s
+   * - and ``NTT_INV``
+     - ``DST`` h2 + 13 + 2s, ``SRC0`` A(dnum, k - 1 - s) (``CNT`` 1)
+   * - and ``MUL``, c = 0 and 1, and ``FREE``
+     - ``DST`` and ``SRC0`` h2 + 13 + 2s + c, ``SRC1`` h2 + 10, then A(dnum, k - 1 - s) freed
+   * - for m = 0 to L - 1, prime i = L - 1 - m, row k + m: ``KEY_LOAD``
+     - ``DST`` h2 + 6 (``CNT`` k), table limbs from 16 + 15 (k + m)
+   * - and ``SUB``
+     - ``DST`` h2 + 3, ``SRC0`` and ``SRC1`` h2 + 6, a zero limb
+   * - and for s = 0 to k - 1, c = 0 and 1: ``BCONV``
+     - ``DST`` h2 + 10, ``SRC0`` h2 + 13 + 2s + c, ``SRC2`` h2 + 3, ``IMM`` L + s, ``CNST`` 2^64 mod q_i
+   * - and ``MUL`` for s = 0, ``MAC`` after
+     - ``DST`` h2 + 11 + c, ``SRC0`` h2 + 10, ``SRC1`` h2 + 6 + s, ``SRC2`` h2 + 11 + c for ``MAC``
+   * - and ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h2 + 11 (``CNT`` 1)
+   * - and ``MAC``, c = 0 and 1
+     - ``DST`` h1 + 2i + c, ``SRC0`` A(dnum, k + m) + c, ``SRC1`` h2 + 6 + k, ``SRC2`` h2 + 11 + c
+   * - and ``FREE``
+     - A(dnum, k + m) (``CNT`` 1)
+   * - ``FREE``, three times
+     - h2 to h2 + 18
 
-The limb operations for prime t have ``PIDX`` t.
+The limb operations have the ``PIDX`` of the prime named in their row. The zero pair A(0, r) is
+written again for every digit and freed at once, so that digit 0 starts the accumulator with the same
+``MAC`` as the others. For digit 0 the two ``FREE`` operations name the same pair, and the second has
+nothing to unmap.
+
+The sequence emits dnum (3 alpha + T (2 alpha + 8)) + 5 alpha + L (4 alpha + 6) + 4 micro-operations:
+168 for L = 3 with dnum = 3, 226 for L = 4 with dnum = 2, and 166 for L = 3 with dnum = 1. It
+streams 2 dnum T key limbs and L + k + dnum T alpha + L (k + 1) table limbs, and transforms
+3L + dnum T + 2k limbs. The digit's own primes go through the conversion like the others, which costs
+alpha transforms per digit more than the least possible, and keeps one loop body for every prime.
 
 Ciphertext multiplication
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``CMULT`` multiplies two ciphertexts (c0, c1) and (c0', c1') of level l and relinearizes the product
-with the key switching of the previous section. It forms d0 = c0 c0', d1 = c0 c1' + c1 c0' and
-d2 = c1 c1', starts the accumulators over Q and P at P d0 and P d1, and adds the key switch of d2.
-A ``RESCALE`` by P with V = l + 1 then returns (d0, d1) plus the switched d2 over Q, which decrypts
-to the product of the messages at the product of the scales. A CKKS job follows it with the usual
-``RESCALE`` by q_(l-1).
+``CMULT`` multiplies two ciphertexts (c0, c1) and (c0', c1') of L primes and relinearizes the product
+with the key switching of the previous section. It returns (d0, d1) plus the switch of d2 over Q, for
+d0 = c0 c0', d1 = c0 c1' + c1 c0' and d2 = c1 c1'. The result decrypts to the product of the
+messages at the product of the scales, and a CKKS job follows it with the usual ``RESCALE`` by
+q_(L-1).
 
-The products leave a factor 2^-32 on each d. The tensor constants take it out of d0 and d1, and the
-relinearization key carries a factor 2^32 for d2, so its rows encrypt 2^32 P g_j s^2. V must be 2 to
-7, so that the key rows of a digit fit the 14 limbs that the operand expression steps over.
+The digit loop forms d2 for each prime of the digit with ``MUL`` before its ``NTT_INV``, so d2 carries
+the factor 2^-32 of ``MUL``. The relinearization key carries a factor 2^32 to take it out, so its rows
+encrypt 2^32 P g_j s^2. The ModDown loop forms d0 and d1 of its prime with ``MUL``, ``MUL`` and
+``MAC``, multiplies them by 2^32 with ``SMUL`` (``CNST`` 2^64 mod q_i, ``CNT`` 1) and adds them to
+h3 + 11 with ``ADD`` (``CNT`` 1) before the two final ``MAC`` operations.
 
 .. list-table::
    :header-rows: 1
@@ -2266,55 +2390,33 @@ relinearization key carries a factor 2^32 for d2, so its rows encrypt 2^32 P g_j
    * - operand
      - meaning
    * - handle bases 0 and 1 (h0, h1)
-     - inputs of V - 1 limb pairs each, evaluation form
+     - inputs of L limb pairs each, evaluation form
    * - handle base 2 (h2)
-     - output of V limb pairs over Q and P, evaluation form
+     - output of L limb pairs over Q, evaluation form. It must not overlap the inputs or the scratch
+       run.
    * - handle base 3 (h3)
-     - scratch run of V + 5 handles, with d2 in h3 + 6 + i. They are unmapped at the end.
+     - scratch run as for ``KEYSWITCH``, with h3 for h2
    * - host address 0, stride 0
      - relinearization key, laid out as the key of ``KEYSWITCH``
    * - host address 1, stride 1
-     - tensor constants, limb i at ``address + i * stride`` with every word P 2^64 mod q_i for
-       i = 0 to V - 2, then two zero limbs
-   * - other operands
+     - conversion table
+   * - immediate 1
+     - bits [23:16] dnum
+   * - handle bases 4 to 7, immediate 0
      - not used
 
-The sequence emits 1 + 7(V - 1) + (V - 1)(6V + 1) + 2 micro-operations (99 for V = 4).
-
-.. list-table::
-   :header-rows: 1
-
-   * - micro-operations
-     - operands
-   * - ``KEY_LOAD``
-     - ``DST`` h2 + 2V - 2 (``CNT`` 1), the two zero limbs, ``PIDX`` V - 1
-   * - for i = 0 to V - 2: ``KEY_LOAD``
-     - ``DST`` h3 + 1, tensor constant i
-   * - and ``MUL``
-     - ``DST`` h3 + 6 + i, ``SRC0`` h0 + 2i + 1, ``SRC1`` h1 + 2i + 1
-   * - and ``MUL``
-     - ``DST`` h3 + 4, ``SRC0`` h0 + 2i, ``SRC1`` h1 + 2i
-   * - and ``MUL``
-     - ``DST`` h3 + 5, ``SRC0`` h0 + 2i, ``SRC1`` h1 + 2i + 1
-   * - and ``MAC``
-     - ``DST`` and ``SRC2`` h3 + 5, ``SRC0`` h0 + 2i + 1, ``SRC1`` h1 + 2i
-   * - and ``MUL``, p = 0 and 1
-     - ``DST`` h2 + 2i + p, ``SRC0`` h3 + 4 + p, ``SRC1`` h3 + 1
-   * - for j = 0 to V - 2: the digit operations of ``KEYSWITCH``
-     - with h3 for h2, ``SRC0`` of ``NTT_INV`` h3 + 6 + j, and ``MAC`` into h2 + 2t for every digit
-   * - ``FREE``
-     - h3 to h3 + 4
-   * - ``FREE``
-     - h3 + 5 to h3 + 4 + V
+The micro-operations are those of ``KEYSWITCH`` with h3 for h2 and h2 for h1, with the ``MUL`` of
+d2 = (h0 + 2i + 1)(h1 + 2i + 1) into h3 + a ahead of each ``NTT_INV``, whose source is then h3 + a,
+and with the five operations above ahead of the final ``MAC`` pair. The limits are those of
+``KEYSWITCH``. The sequence emits dnum (4 alpha + T (2 alpha + 8)) + 5 alpha + L (4 alpha + 11) + 4
+micro-operations (186 for L = 3 with dnum = 3, 250 for L = 4 with dnum = 2).
 
 Rotation
 ~~~~~~~~
 
-``ROTATE`` applies the automorphism X to X^k to a ciphertext of level l and switches the key
+``ROTATE`` applies the automorphism X to X^k to a ciphertext of L primes and switches the key
 s(X^k) back to s. For CKKS, k = 5^r mod 2N rotates the slots by r, and k = 2N - 1 conjugates
-them. The accumulators over Q and P start at (P c0(X^k), 0), and c1(X^k) is switched with the
-digit loop of ``KEYSWITCH``. A ``RESCALE`` by P with V = l + 1 then returns the rotated ciphertext
-over Q. V must be 2 to 7, as for ``CMULT``.
+them. It returns (c0(X^k), 0) plus the switch of c1(X^k) over Q.
 
 .. list-table::
    :header-rows: 1
@@ -2322,43 +2424,26 @@ over Q. V must be 2 to 7, as for ``CMULT``.
    * - operand
      - meaning
    * - handle base 0 (h0)
-     - input of V - 1 limb pairs, evaluation form
+     - input of L limb pairs, evaluation form
    * - handle base 2 (h2)
-     - output of V limb pairs over Q and P, evaluation form
+     - output of L limb pairs over Q, evaluation form. It must not overlap the input or the scratch
+       run.
    * - handle base 3 (h3)
-     - scratch run of V + 5 handles, with c1(X^k) in h3 + 6 + i. They are unmapped at the end.
+     - scratch run as for ``KEYSWITCH``, with h3 for h2
    * - host address 0, stride 0
      - rotation key for s(X^k), laid out as the key of ``KEYSWITCH``
    * - host address 1, stride 1
-     - start constants, limb i at ``address + i * stride`` with every word P 2^32 mod q_i for
-       i = 0 to V - 2, then two zero limbs
+     - conversion table
    * - immediate 0
      - the Galois element k, odd and below 2N
-   * - handle bases 1 and 4 to 7, immediate 1
+   * - immediate 1
+     - bits [23:16] dnum
+   * - handle bases 1 and 4 to 7
      - not used
 
-The sequence emits 1 + 5(V - 1) + (V - 1)(6V + 1) + 2 micro-operations (93 for V = 4).
-
-.. list-table::
-   :header-rows: 1
-
-   * - micro-operations
-     - operands
-   * - ``KEY_LOAD``
-     - ``DST`` h2 + 2V - 2 (``CNT`` 1), the two zero limbs, ``PIDX`` V - 1
-   * - for i = 0 to V - 2: ``KEY_LOAD``
-     - ``DST`` h3 + 1, start constant i
-   * - and ``AUTO_EVAL``
-     - ``DST`` h3 + 6 + i, ``SRC0`` h0 + 2i + 1, ``IMM`` k
-   * - and ``AUTO_EVAL``
-     - ``DST`` h3 + 4, ``SRC0`` h0 + 2i, ``IMM`` k
-   * - and ``MUL``
-     - ``DST`` h2 + 2i, ``SRC0`` h3 + 4, ``SRC1`` h3 + 1
-   * - and ``SUB``
-     - ``DST`` h2 + 2i + 1, ``SRC0`` and ``SRC1`` h3 + 1
-   * - for j = 0 to V - 2: the digit operations of ``KEYSWITCH``
-     - with h3 for h2, ``SRC0`` of ``NTT_INV`` h3 + 6 + j, and ``MAC`` into h2 + 2t for every digit
-   * - ``FREE``
-     - h3 to h3 + 4
-   * - ``FREE``
-     - h3 + 5 to h3 + 4 + V
+The micro-operations are those of ``KEYSWITCH`` with h3 for h2 and h2 for h1, with ``AUTO_EVAL`` of
+h0 + 2i + 1 into h3 + a (``IMM`` k) ahead of each ``NTT_INV``, whose source is then h3 + a, and with
+``AUTO_EVAL`` of h0 + 2i into h3 + 4 and an ``ADD`` of it to h3 + 11 ahead of the final ``MAC``
+pair. The limits are those of ``KEYSWITCH``. The sequence emits
+dnum (4 alpha + T (2 alpha + 8)) + 5 alpha + L (4 alpha + 8) + 4 micro-operations (177 for L = 3 with
+dnum = 3, 238 for L = 4 with dnum = 2).

@@ -62,15 +62,26 @@ The model is checked by ``python3 dv/model/selftest.py`` before it is trusted:
 - ``CMUX``, ``SAMPLE_EXTRACT``, ``BLIND_ROTATE`` and ``LWE_KEYSWITCH`` expand to the operation tables
   of their sections, ``MONO_SUB_INDIRECT`` takes its exponent from the named word modulo 2N, and
   ``MAC_BROADCAST`` multiplies every lane by the named word.
+- ``KEYSWITCH``, ``CMULT`` and ``ROTATE`` with digits of 1, 2 and 3 primes emit the
+  micro-operation counts of their sections, read the key row of the last digit for prime 0 where
+  the key layout puts it, and write their output pairs over Q only.
 
 Each top-level test of a TFHE command also decrypts the model's result before the block is held to
 it. Each test of a CKKS command first checks the model's result against the same operation done
 directly on the integers (round(c / q) of the CRT value for a rescale, the centred lift for a raise),
 then decrypts and decodes it. The slot error must stay below a bound built from the fresh-encryption
 and rescaling bounds of the CKKS paper (Cheon, Kim, Kim and Song, "Homomorphic Encryption for
-Arithmetic of Approximate Numbers", 2017), divided by the scale. After key switching we add N times
-the coefficient bound of the switch, which is l N q 6 sigma / P for the key noise plus
-(1 + ``|s|_1``) / 2 for the rounding.
+Arithmetic of Approximate Numbers", 2017), divided by the scale.
+
+The key switching tests check the model's result on the integers in three ways:
+
+- The switch is done again from the definition. The residues of d are CRT-reconstructed per digit,
+  each digit is extended as the integer sum of y_i D_j / q_i (which must be the digit plus a
+  multiple of D_j below alpha D_j), the key products are summed over Q P, and (c - w) / P is taken
+  on the CRT value c. The model's result must equal it in every word.
+- It must differ from round(c / P) by at most k in every coefficient.
+- c0 + c1 s minus d s' must stay below N 6 sigma (sum of alpha D_j) / P + k (1 + ``|s|_1``). For
+  ``CMULT`` and ``ROTATE`` we add N times this bound to the slot error bound.
 
 Arithmetic that the interface specification does not yet give is taken from the opcode comments of
 the shared definitions and may change with it: ``EXTRACT`` writes the mask of sample ``IMM`` of
@@ -115,7 +126,7 @@ to ``lmf_top`` under Verilator.
      - input limbs
    * - 0x1_4020_0000 to 0x1_4040_0000
      - output limbs, the default write window
-   * - 0x1_4040_0000, 1 MB
+   * - 0x1_4040_0000, 4 MB
      - key store: twiddle tables and key limbs
 
 Host addresses use bit 32, so every ``_HI`` register is exercised. The default read window covers the
@@ -347,21 +358,34 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - Verilator
    * - ``top_keyswitch_1024``, ``top_keyswitch_4096``
      - 16, 512 and 16, 2,048
-     - LOAD of a random d over 3 primes (N = 1,024) or 2 primes (N = 4,096), ``KEYSWITCH`` with a
-       relinearization key (s' = s^2) over those primes and P, ``RESCALE`` by P, STORE. The model's
-       result decrypts to d s^2 within the key noise over P plus the rounding.
+     - LOAD of a random d over 3 primes (N = 1,024) or 2 primes (N = 4,096), ``KEYSWITCH`` with
+       digits of one prime and one special prime, a relinearization key (s' = s^2), STORE of the
+       result over Q
      - Verilator
-   * - ``top_cmult_1024``, ``top_cmult_4096``
-     - 16, 512 and 16, 2,048
-     - LOAD of two CKKS ciphertexts at scale 2^30 over 3 primes (N = 1,024) or 2 primes
-       (N = 4,096), ``CMULT``, ``RESCALE`` by P, ``RESCALE`` by the last prime of Q, STORE. The
-       model's result decodes to the product of the slots within the bound.
+   * - ``top_keyswitch_d3a1_2048``, ``top_keyswitch_d3a1_4096``
+     - 16, 1,024 and 16, 2,048
+     - as above with L = 3, dnum = 3 and alpha = k = 1
      - Verilator
-   * - ``top_rotate_1024``, ``top_rotate_4096``
-     - 16, 512 and 16, 2,048
-     - ``ROTATE`` by 3 slots (N = 1,024, 3 primes) or 1 slot (N = 4,096, 2 primes) with its key
-       for s(X^k), ``RESCALE`` by P, STORE. The model's result decodes to the rotated slots within
-       the bound.
+   * - ``top_keyswitch_d1a3_2048``, ``top_keyswitch_d1a3_4096``
+     - 16, 1,024 and 16, 2,048
+     - as above with L = 3, dnum = 1 and alpha = k = 3 (sequence 17)
+     - Verilator
+   * - ``top_keyswitch_d2a2_2048``, ``top_keyswitch_d2a2_4096``
+     - 16, 1,024 and 16, 2,048
+     - as above with L = 4, dnum = 2 and alpha = k = 2 (sequence 16)
+     - Verilator
+   * - ``top_cmult_1024``, ``top_cmult_4096``, ``top_cmult_d2a2_2048``
+     - 16, 512, 16, 2,048 and 16, 2,048
+     - LOAD of two CKKS ciphertexts at scale 2^30 over 3 primes (N = 1,024), 2 primes (N = 4,096)
+       or 4 primes in digits of 2 (N = 2,048), ``CMULT``, STORE of the product, ``RESCALE`` by the
+       last prime of Q, STORE. The rescaled result decodes to the product of the slots within the
+       bound.
+     - Verilator
+   * - ``top_rotate_1024``, ``top_rotate_4096``, ``top_rotate_d2a2_2048``
+     - 16, 512, 16, 2,048 and 16, 2,048
+     - ``ROTATE`` by 3 slots (N = 1,024, 3 primes), 1 slot (N = 4,096, 2 primes) or 5 slots
+       (N = 2,048, 4 primes in digits of 2) with its key for s(X^k), STORE. The result decodes to
+       the rotated slots within the bound.
      - Verilator
    * - ``top_sequence_fault``
      - 16, 512

@@ -445,17 +445,28 @@ def test_ckks_commands():
     ckks_ops = expander.expand(m.rescale(8, 8, 40, 4, 0x10000, 4096, 77), params, window, window)
     check("BFV modulus switching is the rescale sequence",
           [dict(vars(op), line=0) for op in bfv] == [dict(vars(op), line=0) for op in ckks_ops])
-    ops = expander.expand(m.cmult(2, 10, 20, 40, 0x10000, 4096, 0x80000, 4096), params, window,
-                          window)
-    check("CMULT emits 1 + 7(V - 1) + (V - 1)(6V + 1) + 2", len(ops) == 1 + 21 + 75 + 2)
-    ops = expander.expand(m.rotate(2, 20, 40, 5, 0x10000, 4096, 0x80000, 4096), params, window,
-                          window)
-    check("ROTATE emits 1 + 5(V - 1) + (V - 1)(6V + 1) + 2", len(ops) == 1 + 15 + 75 + 2)
-    check("ROTATE exponent", {op.imm for op in ops if op.name == "AUTO_EVAL"} == {5})
-    ops = expander.expand(m.keyswitch(8, 20, 40, 0x10000, 4096), params, window, window)
-    check("key switching emits (V - 1)(6V + 1) + 1", len(ops) == 3 * 25 + 1)
-    check("key switching key of digit 2 for prime 3",
-          [op.addr for op in ops if op.name == "KEY_LOAD"][-1] == 0x10000 + (28 + 6) * 4096)
+    # key switching variants for digits of alpha primes over dnum digits, T = (dnum + 1) alpha
+    for alpha, dnum in ((1, 3), (2, 2), (3, 1)):
+        total = (dnum + 1) * alpha
+        shape = m.ParamSet(10, [m.Prime(q, m.primitive_root_2n(q, n))
+                                for q in m.ntt_primes(31, n, count=total)])
+        expected = {"KEYSWITCH": (3, 6), "CMULT": (4, 11), "ROTATE": (4, 8)}
+        runs = {"KEYSWITCH": m.keyswitch(8, 20, 40, 0x10000, 4096, 0x80000, 4096, alpha, dnum),
+                "CMULT": m.cmult(2, 10, 20, 40, 0x10000, 4096, 0x80000, 4096, alpha, dnum),
+                "ROTATE": m.rotate(2, 20, 40, 5, 0x10000, 4096, 0x80000, 4096, alpha, dnum)}
+        for name, descriptor in runs.items():
+            ops = expander.expand(descriptor, shape, window, window)
+            prep, moddown = expected[name]
+            count = (dnum * (prep * alpha + total * (2 * alpha + 8)) + 5 * alpha
+                     + alpha * dnum * (4 * alpha + moddown) + 4)
+            check(f"{name} alpha {alpha} dnum {dnum} emits {count}", len(ops) == count)
+        ops = expander.expand(runs["KEYSWITCH"], shape, window, window)
+        keys = [op.addr for op in ops if op.name == "KEY_LOAD" and op.cnt == 1 and op.addr < 0x80000]
+        check(f"key switching alpha {alpha}: key of the last digit for prime 0",
+              keys[-1] == 0x10000 + (14 * (total - 1) + 2 * (dnum - 1)) * 4096)
+        check(f"key switching alpha {alpha}: output pairs over Q only",
+              sorted({op.dst for op in ops if op.name == "MAC" and op.dst < 40}) ==
+              list(range(20, 20 + 2 * alpha * dnum)))
 
     # rescale of a random ciphertext through the executor, against round(c / q) on the integers
     tables = [(compact(q, n, psi, lanes), compact(q, n, psi, lanes, True))

@@ -135,20 +135,27 @@ def rescale_bound(degree, weight):
 
 # KEY SWITCHING
 
-KEY_DIGIT_ROWS = 7
+KEY_ROW_LIMBS = 14
+TABLE_OWN_LIMBS = 16
+TABLE_ROW_LIMBS = 15
 
 
-def switching_key(new_secret, secret, primes, roots, rng, factor=1):
-    """Key rows of digit j for prime t, (k0, k1) in coefficient form, with
-    k0 + k1 s = factor P g_j s' + e over every prime, P the last prime and g_j the CRT weight of
-    q_j."""
+def digits(primes, levels, alpha):
+    """Prime runs of the digits of Q, alpha primes each."""
+    return [primes[j:j + alpha] for j in range(0, levels, alpha)]
+
+
+def switching_key(new_secret, secret, primes, roots, rng, levels, alpha, factor=1):
+    """Key rows of digit j for every prime t, (k0, k1) in coefficient form, with
+    k0 + k1 s = factor P g_j s' + e over Q P. P is the product of the primes after the first levels,
+    and g_j = (Q / D_j) [(Q / D_j)^-1]_(D_j) for the modulus D_j of digit j."""
     degree = len(secret)
-    special = primes[-1]
-    modulus = math.prod(primes[:-1])
+    special = math.prod(primes[levels:])
+    modulus = math.prod(primes[:levels])
     rows = []
-    for j, q_j in enumerate(primes[:-1]):
-        partial = modulus // q_j
-        weight = factor * special * partial * pow(partial, -1, q_j)
+    for digit in digits(primes, levels, alpha):
+        partial = modulus // math.prod(digit)
+        weight = factor * special * partial * pow(partial, -1, math.prod(digit))
         noise = gaussian(rng, degree)
         row = []
         for q, psi in zip(primes, roots):
@@ -161,16 +168,87 @@ def switching_key(new_secret, secret, primes, roots, rng, factor=1):
     return rows
 
 
-def tensor_constants(primes):
-    """P 2^64 mod q_i for every prime of Q, then two zero words for P."""
-    special = primes[-1]
-    return [special * MONT_R * MONT_R % q for q in primes[:-1]] + [0, 0]
+def key_slots(rows, count):
+    """{host limb index: (prime index, limb)} of a key, digit j of prime t at 14 (T - 1 - t) + 2j."""
+    slots = {}
+    for j, row in enumerate(rows):
+        for t, pair in enumerate(row):
+            for c in range(2):
+                slots[KEY_ROW_LIMBS * (count - 1 - t) + 2 * j + c] = (t, pair[c])
+    return slots
 
 
-def start_constants(primes):
-    """P 2^32 mod q_i for every prime of Q, then two zero words for P."""
-    special = primes[-1]
-    return [special * MONT_R % q for q in primes[:-1]] + [0, 0]
+def conversion_table(primes, levels):
+    """Constant of every limb of the conversion table (all words of a limb equal), for digits of
+    k primes, k being the number of special primes after the first levels."""
+    count = len(primes)
+    alpha = count - levels
+    special = math.prod(primes[levels:])
+    values = [0] * (TABLE_OWN_LIMBS + TABLE_ROW_LIMBS * count)
+    partials = []
+    for digit in digits(primes, levels, alpha):
+        partials += [math.prod(digit) // q for q in digit]
+    for p, q in enumerate(primes):
+        partial = partials[p] if p < levels else special // q
+        values[p] = pow(partial, -1, q) * MONT_R % q
+    for r in range(count):
+        t = count - 1 - r
+        q = primes[t]
+        row = TABLE_OWN_LIMBS + TABLE_ROW_LIMBS * r
+        if t < levels:
+            for s, p in enumerate(primes[levels:]):
+                values[row + s] = -pow(p, -1, q) % q
+            values[row + alpha] = pow(special, -1, q) * MONT_R % q
+        for i, partial in enumerate(partials):
+            values[row + alpha + 1 + i] = partial % q
+    return values
+
+
+def switch_exact(d, key_rows, primes, roots, levels):
+    """Key switching of d (coefficient residues of Q) on integers. Digit j is extended as the
+    integer sum of [d (D_j / q_i)^-1]_(q_i) D_j / q_i, the key products are taken over Q P, and the
+    result over Q is (c - w) / P, w being the same extension of c modulo P. Returns that pair and
+    round(c / P), both as residues of Q in coefficient form."""
+    count = len(primes)
+    alpha = count - levels
+    degree = len(d[0])
+    extended = []
+    for j, digit in enumerate(digits(primes, levels, alpha)):
+        modulus = math.prod(digit)
+        total = [0] * degree
+        for a, q in enumerate(digit):
+            partial = modulus // q
+            inverse = pow(partial, -1, q)
+            for n, x in enumerate(d[j * alpha + a]):
+                total[n] += int(x) * inverse % q * partial
+        exact = crt(d[j * alpha:j * alpha + len(digit)], digit)
+        if any((v - e) % modulus or not 0 <= (v - e) // modulus < len(digit)
+               for v, e in zip(total, exact)):
+            raise ValueError("a digit extension is not the digit plus a small multiple of D")
+        extended.append(total)
+
+    special_primes = primes[levels:]
+    special = math.prod(special_primes)
+    lowered, rounded = [], []
+    for c in range(2):
+        limbs = []
+        for t, (q, psi) in enumerate(zip(primes, roots)):
+            acc = np.zeros(degree, dtype=np.uint64)
+            for j, values in enumerate(extended):
+                product = negacyclic_mul_ntt(reduce(values, q), key_rows[j][t][c], q, psi)
+                acc = (acc + product) % np.uint64(q)
+            limbs.append(acc)
+        values = crt(limbs, primes)
+        weights = [(p, pow(special // p, -1, p), special // p) for p in special_primes]
+        result = []
+        for v in values:
+            w = sum(v * inverse % p * partial for p, inverse, partial in weights)
+            result.append((v - w) // special)
+        lowered.append([reduce(result, q) for q in primes[:levels]])
+        rounded.append([reduce([(v + special // 2) // special for v in values], q)
+                        for q in primes[:levels]])
+    return ([(lowered[0][i], lowered[1][i]) for i in range(levels)],
+            [(rounded[0][i], rounded[1][i]) for i in range(levels)])
 
 
 def automorph(coefficients, k, degree):

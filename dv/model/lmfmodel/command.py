@@ -224,20 +224,31 @@ def lwe_keyswitch(h_mask, h_acc, h_scratch, first, count, key_addr, key_stride, 
                      addr0=key_addr, stride0=key_stride, imm0=pidx, imm1=count << 16 | first)
 
 
-def cmult(h_a, h_b, h_out, h_scratch, key_addr, key_stride, tensor_addr, tensor_stride, seq=0):
-    return procedure(DESC_CMULT, seq, (h_a, h_b, h_out, h_scratch), addr0=key_addr,
-                     stride0=key_stride, addr1=tensor_addr, stride1=tensor_stride)
+# Key switching sequences by digit size alpha, which is also the special prime count k.
+KEYSWITCH_SEQ = {1: 2, 2: 16, 3: 17}
+CMULT_SEQ = {1: 0, 2: 18, 3: 19}
+ROTATE_SEQ = {1: 1, 2: 20, 3: 21}
 
 
-def rotate(h_in, h_out, h_scratch, galois, key_addr, key_stride, start_addr, start_stride,
-           seq=1):
-    return procedure(DESC_ROTATE, seq, (h_in, 0, h_out, h_scratch), addr0=key_addr,
-                     stride0=key_stride, addr1=start_addr, stride1=start_stride, imm0=galois)
+def cmult(h_a, h_b, h_out, h_scratch, key_addr, key_stride, table_addr, table_stride, alpha,
+          digits):
+    return procedure(DESC_CMULT, CMULT_SEQ[alpha], (h_a, h_b, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, addr1=table_addr, stride1=table_stride,
+                     imm1=digits << 16)
 
 
-def keyswitch(h_in, h_out, h_scratch, key_addr, key_stride, seq=2):
-    return procedure(DESC_KEYSWITCH, seq, (h_in, h_out, h_scratch), addr0=key_addr,
-                     stride0=key_stride)
+def rotate(h_in, h_out, h_scratch, galois, key_addr, key_stride, table_addr, table_stride, alpha,
+           digits):
+    return procedure(DESC_ROTATE, ROTATE_SEQ[alpha], (h_in, 0, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, addr1=table_addr, stride1=table_stride, imm0=galois,
+                     imm1=digits << 16)
+
+
+def keyswitch(h_in, h_out, h_scratch, key_addr, key_stride, table_addr, table_stride, alpha,
+              digits):
+    return procedure(DESC_KEYSWITCH, KEYSWITCH_SEQ[alpha], (h_in, h_out, h_scratch),
+                     addr0=key_addr, stride0=key_stride, addr1=table_addr, stride1=table_stride,
+                     imm1=digits << 16)
 
 
 def rescale(h_in, h_out, h_scratch, pairs, key_addr, key_stride, half, seq=3):

@@ -6,26 +6,28 @@ import lmfmodel as m
 from lmfmodel import bench as b
 from lmfmodel import ckks
 from lmfmodel import command as cmd
-from lmfmodel.arith import MONT_R
+from lmfmodel.arith import MONT_R, to_mont
 from lmfmodel.twiddle import intt_from_table, ntt_from_table, twiddle_table
 
 SCRATCH = 64
 
 
 class Setup:
-    def __init__(self, outdir, lanes, pages, degree, prime_count, seed):
-        self.bench = b.Bench(outdir, lanes, pages, seed=seed)
+    def __init__(self, outdir, lanes, pages, degree, prime_count, seed, bench=None, bits=31):
+        """A parameter set, on a new bench unless one is given for a later job."""
         self.degree = degree
         self.lanes = lanes
         self.limb_bytes = 4 * degree
-        self.primes = m.ntt_primes(31, degree, count=prime_count)
+        self.primes = m.ntt_primes(bits, degree, count=prime_count)
         self.roots = [m.primitive_root_2n(q, degree) for q in self.primes]
-        bench = self.bench
-        bench.start(microcode=True)
-        bench.line("latency data 8 160")
-        bench.line("pressure data 70 60 70 60 60")
-        bench.line("latency key 8 240")
-        bench.line("pressure key 0 0 60 50 0")
+        if bench is None:
+            bench = b.Bench(outdir, lanes, pages, seed=seed)
+            bench.start(microcode=True)
+            bench.line("latency data 8 160")
+            bench.line("pressure data 70 60 70 60 60")
+            bench.line("latency key 8 240")
+            bench.line("pressure key 0 0 60 50 0")
+        self.bench = bench
         entries = [bench.prime(q, psi, degree) for q, psi in zip(self.primes, self.roots)]
         self.params = cmd.ParamSet(degree.bit_length() - 1, entries)
         self.forward = [twiddle_table(q, degree, psi, lanes)
@@ -217,54 +219,79 @@ def mod_raise_case(outdir, lanes, pages, degree, prime_count, job_number):
     setup.finish(ctx, job_number)
 
 
-def keyswitch_case(outdir, lanes, pages, degree, prime_count, job_number):
-    """Relinearization key switching of a random d from s^2 to s: KEYSWITCH over Q and the special
-    prime, then RESCALE by the special prime."""
-    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x12)
+def put_switching_key(setup, rows):
+    """Key limbs in evaluation and Montgomery form at their host limb index."""
+    slots = ckks.key_slots(rows, len(rows[0]))
+    limbs = [np.zeros(setup.degree, dtype=np.uint64)] * (max(slots) + 1)
+    for index, (t, limb) in slots.items():
+        q = setup.primes[t]
+        limbs[index] = to_mont(ntt_from_table(limb, q, setup.forward[t], setup.lanes), q)
+    return setup.bench.put_limbs(limbs, key=True)
+
+
+def switching_bound(setup, levels, alpha, primes=None):
+    """Key noise over P and the error of ModDown, which is below k on c0 and on c1."""
+    primes = primes or setup.primes
+    special = math.prod(primes[levels:])
+    digit_sum = sum(alpha * math.prod(digit) for digit in ckks.digits(primes, levels, alpha))
+    return setup.degree * digit_sum * 6 * ckks.SIGMA / special + alpha * (1 + setup.weight)
+
+
+def _check_lowered(what, result, expected, rounded, primes, alpha):
+    """result must equal the integer computation, and differ from round(c / P) by less than k."""
+    _same(what, result, expected)
+    modulus = math.prod(primes)
+    for poly in range(2):
+        seen = ckks.crt([pair[poly] for pair in result], primes)
+        exact = ckks.crt([pair[poly] for pair in rounded], primes)
+        worst = max(abs(e) for e in ckks.centred([(s - e) % modulus for s, e in zip(seen, exact)],
+                                                 modulus))
+        if worst > alpha:
+            raise ValueError(f"{what} is {worst} away from round(c / P), more than k = {alpha}")
+
+
+def keyswitch_case(outdir, lanes, pages, degree, levels, alpha, job_number):
+    """Relinearization key switching of a random d from s^2 to s over levels primes, with digits
+    of alpha primes and alpha special primes."""
+    setup = Setup(outdir, lanes, pages, degree, levels + alpha,
+                  degree + 0x12 + 16 * alpha + levels)
     bench, primes, roots = setup.bench, setup.primes, setup.roots
-    levels = prime_count - 1
     limb_bytes = setup.limb_bytes
+    digit_count = -(-levels // alpha)
     rng = bench.rng
     square = ckks.square(setup.secret, degree)
     coefficients = [rng.integers(0, q, size=degree, dtype=np.uint64) for q in primes[:levels]]
     d_eval = [ntt_from_table(limb, primes[i], setup.forward[i], lanes)
               for i, limb in enumerate(coefficients)]
     input_addr = bench.put_limbs(d_eval)
-
-    # key rows placed at 14j + 2t so that one operand expression reaches them
-    rows = ckks.switching_key(square, setup.secret, primes, roots, rng)
-    slots = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
-    for j, row in enumerate(rows):
-        for t, pair in enumerate(row):
-            for c in range(2):
-                slots[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
-                    pair[c], primes[t], setup.forward[t], lanes)
-    key_addr = bench.put_limbs(slots, key=True)
-    half, rescale_rows = ckks.rescale_key(primes)
-    rescale_addr = setup.constant_limbs([value for row in rescale_rows for value in row])
+    rows = ckks.switching_key(square, setup.secret, primes, roots, rng, levels, alpha)
+    key_addr = put_switching_key(setup, rows)
+    table_addr = setup.constant_limbs(ckks.conversion_table(primes, levels))
     output_addr = bench.buffer(2 * levels * limb_bytes, output=True)
 
     ctx = bench.context(0)
     ctx.begin(job_number, setup.params)
     for i in range(levels):
         ctx.add(cmd.load(4 + i, input_addr + i * limb_bytes, setup.params.logn, pidx=i))
-    ctx.add(cmd.keyswitch(4, 8, SCRATCH, key_addr, limb_bytes))
-    ctx.add(cmd.rescale(8, 8, SCRATCH, prime_count, rescale_addr, limb_bytes, half))
-    setup.store_pairs(ctx, 8, output_addr, levels)
+    ctx.add(cmd.keyswitch(4, 12, SCRATCH, key_addr, limb_bytes, table_addr, limb_bytes, alpha,
+                          digit_count))
+    setup.store_pairs(ctx, 12, output_addr, levels)
     job = ctx.end()
     ctx.doorbell()
-    ctx.wait_record(job.record, timeout=900000)
+    ctx.wait_record(job.record, timeout=1500000)
     bench.compare([(output_addr, 2 * levels * limb_bytes)])
 
-    # c0 + c1 s must equal d s^2 up to the key noise divided by P and the rounding of the rescale.
-    result = setup.read_pairs(output_addr, levels)
-    values = ckks.phase(setup.to_coef(result), setup.secret, primes[:levels], roots[:levels])
+    # the same switch on integers, then c0 + c1 s against d s^2
+    result = setup.to_coef(setup.read_pairs(output_addr, levels))
+    expected, rounded = ckks.switch_exact(coefficients, rows, primes, roots, levels)
+    _check_lowered("model key switching", result, expected, rounded, primes[:levels], alpha)
+    values = ckks.phase(result, setup.secret, primes[:levels], roots[:levels])
     modulus = math.prod(primes[:levels])
     target = ckks.crt([m.negacyclic_mul_ntt(coefficients[i], ckks.reduce(square, q), q, roots[i])
                        for i, q in enumerate(primes[:levels])], primes[:levels])
     error = max(abs(e) for e in ckks.centred([(v - t) % modulus for v, t in zip(values, target)],
                                              modulus))
-    bound = levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1] + (1 + setup.weight) / 2
+    bound = switching_bound(setup, levels, alpha)
     if error > bound:
         raise ValueError(f"model key switching leaves error {error}, bound {bound:.0f}")
     print(f"peak {job.peak} pages, error {error}, bound {bound:.0f}")
@@ -314,62 +341,76 @@ def bfv_mod_switch_case(outdir, lanes, pages, degree, prime_count, job_number):
     setup.finish(ctx, job_number)
 
 
-def cmult_case(outdir, lanes, pages, degree, prime_count, job_number):
-    """Product of two ciphertexts at scale delta: CMULT, RESCALE by the special prime, then
-    RESCALE by the last prime of Q."""
-    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x10)
+def cmult_case(outdir, lanes, pages, degree, levels, alpha, job_number):
+    """Product of two ciphertexts at scale delta over levels primes: CMULT with digits of alpha
+    primes and alpha special primes, then RESCALE by the last prime of Q."""
+    setup = Setup(outdir, lanes, pages, degree, levels + alpha,
+                  degree + 0x10 + 16 * alpha + levels)
     bench, primes, roots = setup.bench, setup.primes, setup.roots
-    levels = prime_count - 1
     limb_bytes = setup.limb_bytes
+    digit_count = -(-levels // alpha)
     delta = 2.0 ** 30
     slots = [setup.slots(), setup.slots()]
-    inputs = []
+    inputs, addresses = [], []
     for values in slots:
         message = ckks.encode(values, delta, degree)
-        pairs = ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels], bench.rng)
-        inputs.append(setup.put_pairs(setup.to_eval(pairs)))
+        pairs = setup.to_eval(ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels],
+                                           bench.rng))
+        inputs.append(pairs)
+        addresses.append(setup.put_pairs(pairs))
 
     # relinearization key with the factor 2^32 that the tensor leaves on d2
     rows = ckks.switching_key(ckks.square(setup.secret, degree), setup.secret, primes, roots,
-                              bench.rng, factor=MONT_R)
-    slots_key = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
-    for j, row in enumerate(rows):
-        for t, pair in enumerate(row):
-            for c in range(2):
-                slots_key[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
-                    pair[c], primes[t], setup.forward[t], lanes)
-    key_addr = bench.put_limbs(slots_key, key=True)
-    tensor_addr = setup.constant_limbs(ckks.tensor_constants(primes))
-    rescale_keys = []
-    for level in (prime_count, levels):
-        half, key_rows = ckks.rescale_key(primes[:level])
-        rescale_keys.append((level, half, setup.constant_limbs([v for row in key_rows for v in row])))
+                              bench.rng, levels, alpha, factor=MONT_R)
+    key_addr = put_switching_key(setup, rows)
+    table_addr = setup.constant_limbs(ckks.conversion_table(primes, levels))
+    half, key_rows = ckks.rescale_key(primes[:levels])
+    rescale_addr = setup.constant_limbs([v for row in key_rows for v in row])
+    product_addr = bench.buffer(2 * levels * limb_bytes, output=True)
     final = levels - 1
     output_addr = bench.buffer(2 * final * limb_bytes, output=True)
 
     ctx = bench.context(0)
     ctx.begin(job_number, setup.params)
-    setup.load_pairs(ctx, 4, inputs[0], levels)
-    setup.load_pairs(ctx, 12, inputs[1], levels)
-    ctx.add(cmd.cmult(4, 12, 20, SCRATCH, key_addr, limb_bytes, tensor_addr, limb_bytes))
+    setup.load_pairs(ctx, 4, addresses[0], levels)
+    setup.load_pairs(ctx, 12, addresses[1], levels)
+    ctx.add(cmd.cmult(4, 12, 20, SCRATCH, key_addr, limb_bytes, table_addr, limb_bytes, alpha,
+                      digit_count))
     ctx.add(cmd.free(4, cnt=2 * levels - 1))
     ctx.add(cmd.free(12, cnt=2 * levels - 1))
-    for level, half, rescale_addr in rescale_keys:
-        ctx.add(cmd.rescale(20, 20, SCRATCH, level, rescale_addr, limb_bytes, half))
-        ctx.add(cmd.free(20 + 2 * (level - 1), cnt=1))
+    setup.store_pairs(ctx, 20, product_addr, levels)
+    ctx.add(cmd.rescale(20, 20, SCRATCH, levels, rescale_addr, limb_bytes, half))
+    ctx.add(cmd.free(20 + 2 * final, cnt=1))
     setup.store_pairs(ctx, 20, output_addr, final)
     job = ctx.end()
     ctx.doorbell()
-    ctx.wait_record(job.record, timeout=900000)
-    bench.compare([(output_addr, 2 * final * limb_bytes)])
+    ctx.wait_record(job.record, timeout=1500000)
+    bench.compare([(product_addr, 2 * levels * limb_bytes), (output_addr, 2 * final * limb_bytes)])
 
-    # tensor noise of two fresh ciphertexts, key noise over P and two roundings, over the scale
+    # tensor and switch on integers: d2 as MUL leaves it, (d0, d1) without the factor 2^-32
+    coef = [setup.to_coef(pairs) for pairs in inputs]
+    tensor = [[], [], []]
+    for i, (q, psi) in enumerate(zip(primes[:levels], roots)):
+        (a0, a1), (b0, b1) = coef[0][i], coef[1][i]
+        tensor[0].append(m.negacyclic_mul_ntt(a0, b0, q, psi))
+        tensor[1].append((m.negacyclic_mul_ntt(a0, b1, q, psi)
+                          + m.negacyclic_mul_ntt(a1, b0, q, psi)) % np.uint64(q))
+        inverse = np.uint64(pow(MONT_R, -1, q))
+        tensor[2].append(m.negacyclic_mul_ntt(a1, b1, q, psi) * inverse % np.uint64(q))
+    switched, rounded = ckks.switch_exact(tensor[2], rows, primes, roots, levels)
+    expected = [tuple((s + d) % np.uint64(q) for s, d in zip(pair, (tensor[0][i], tensor[1][i])))
+                for i, (pair, q) in enumerate(zip(switched, primes))]
+    rounded = [tuple((s + d) % np.uint64(q) for s, d in zip(pair, (tensor[0][i], tensor[1][i])))
+               for i, (pair, q) in enumerate(zip(rounded, primes))]
+    product = setup.to_coef(setup.read_pairs(product_addr, levels))
+    _check_lowered("model CMULT", product, expected, rounded, primes[:levels], alpha)
+
+    # tensor noise of two fresh ciphertexts, key noise over P and one rounding, over the scale
     scale = delta * delta / primes[levels - 1]
     result = setup.read_pairs(output_addr, final)
     error = setup.decode_error(result, primes[:final], scale, slots[0] * slots[1])
     fresh = ckks.fresh_bound(degree, setup.weight)
-    switching = degree * (levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1]
-                          + (1 + setup.weight) / 2)
+    switching = degree * switching_bound(setup, levels, alpha)
     bound = ((2 * delta * fresh + fresh * fresh + switching) / primes[levels - 1]
              + ckks.rescale_bound(degree, setup.weight)) / scale
     if error > bound:
@@ -378,50 +419,54 @@ def cmult_case(outdir, lanes, pages, degree, prime_count, job_number):
     setup.finish(ctx, job_number)
 
 
-def rotate_case(outdir, lanes, pages, degree, prime_count, steps, job_number):
-    """Slot rotation by steps: ROTATE with k = 5^steps, then RESCALE by the special prime."""
-    setup = Setup(outdir, lanes, pages, degree, prime_count, degree + 0x11)
+def rotate_case(outdir, lanes, pages, degree, levels, alpha, steps, job_number):
+    """Slot rotation by steps: ROTATE with k = 5^steps, digits of alpha primes and alpha special
+    primes."""
+    setup = Setup(outdir, lanes, pages, degree, levels + alpha,
+                  degree + 0x11 + 16 * alpha + levels)
     bench, primes, roots = setup.bench, setup.primes, setup.roots
-    levels = prime_count - 1
     limb_bytes = setup.limb_bytes
+    digit_count = -(-levels // alpha)
     galois = pow(5, steps, 2 * degree)
     delta = 2.0 ** 30
     slots = setup.slots()
     message = ckks.encode(slots, delta, degree)
     pairs = ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels], bench.rng)
     input_addr = setup.put_pairs(setup.to_eval(pairs))
-
     rotated = ckks.automorph(setup.secret, galois, degree)
-    rows = ckks.switching_key(rotated, setup.secret, primes, roots, bench.rng)
-    key_slots = [np.zeros(degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
-    for j, row in enumerate(rows):
-        for t, pair in enumerate(row):
-            for c in range(2):
-                key_slots[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
-                    pair[c], primes[t], setup.forward[t], lanes)
-    key_addr = bench.put_limbs(key_slots, key=True)
-    start_addr = setup.constant_limbs(ckks.start_constants(primes))
-    half, key_rows = ckks.rescale_key(primes)
-    rescale_addr = setup.constant_limbs([value for row in key_rows for value in row])
+    rows = ckks.switching_key(rotated, setup.secret, primes, roots, bench.rng, levels, alpha)
+    key_addr = put_switching_key(setup, rows)
+    table_addr = setup.constant_limbs(ckks.conversion_table(primes, levels))
     output_addr = bench.buffer(2 * levels * limb_bytes, output=True)
 
     ctx = bench.context(0)
     ctx.begin(job_number, setup.params)
     setup.load_pairs(ctx, 4, input_addr, levels)
-    ctx.add(cmd.rotate(4, 12, SCRATCH, galois, key_addr, limb_bytes, start_addr, limb_bytes))
-    ctx.add(cmd.rescale(12, 12, SCRATCH, prime_count, rescale_addr, limb_bytes, half))
+    ctx.add(cmd.rotate(4, 12, SCRATCH, galois, key_addr, limb_bytes, table_addr, limb_bytes, alpha,
+                       digit_count))
     setup.store_pairs(ctx, 12, output_addr, levels)
     job = ctx.end()
     ctx.doorbell()
-    ctx.wait_record(job.record, timeout=900000)
+    ctx.wait_record(job.record, timeout=1500000)
     bench.compare([(output_addr, 2 * levels * limb_bytes)])
 
+    # c1(X^k) switched on integers, plus (c0(X^k), 0)
+    moved = [tuple(ckks.reduce(ckks.automorph([int(x) for x in limb], galois, degree), q)
+                   for limb in pair) for pair, q in zip(pairs, primes)]
+    switched, rounded = ckks.switch_exact([pair[1] for pair in moved], rows, primes, roots, levels)
+    expected = [((s0 + c0) % np.uint64(q), s1)
+                for (s0, s1), (c0, _), q in zip(switched, moved, primes)]
+    rounded = [((s0 + c0) % np.uint64(q), s1)
+               for (s0, s1), (c0, _), q in zip(rounded, moved, primes)]
     result = setup.read_pairs(output_addr, levels)
+    _check_lowered("model rotation", setup.to_coef(result), expected, rounded, primes[:levels],
+                   alpha)
+
     error = setup.decode_error(result, primes[:levels], delta, np.roll(slots, -steps))
-    switching = degree * (levels * degree * max(primes) * 6 * ckks.SIGMA / primes[-1]
-                          + (1 + setup.weight) / 2)
+    switching = degree * switching_bound(setup, levels, alpha)
     bound = (ckks.fresh_bound(degree, setup.weight) + switching) / delta
     if error > bound:
         raise ValueError(f"model rotation decrypts with error {error:.3g}, bound {bound:.3g}")
     print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
     setup.finish(ctx, job_number)
+

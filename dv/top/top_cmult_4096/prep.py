@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import cmult_case  # noqa: E402
 
-cmult_case(sys.argv[1], 16, 2048, 4096, 3, 0x1002)
+cmult_case(sys.argv[1], 16, 2048, 4096, 2, 1, 0x1002)

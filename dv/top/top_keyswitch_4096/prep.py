@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import keyswitch_case  # noqa: E402
 
-keyswitch_case(sys.argv[1], 16, 2048, 4096, 3, 0x1202)
+keyswitch_case(sys.argv[1], 16, 2048, 4096, 2, 1, 0x1202)

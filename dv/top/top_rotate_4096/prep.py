@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import rotate_case  # noqa: E402
 
-rotate_case(sys.argv[1], 16, 2048, 4096, 3, 1, 0x1102)
+rotate_case(sys.argv[1], 16, 2048, 4096, 2, 1, 1, 0x1102)

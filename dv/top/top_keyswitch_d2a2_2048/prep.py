@@ -1,0 +1,10 @@
+import os
+import sys
+
+here = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(here, "..", "..", "model"))
+sys.path.insert(0, os.path.join(here, "..", "common"))
+
+from ckks_cases import keyswitch_case  # noqa: E402
+
+keyswitch_case(sys.argv[1], 16, 1024, 2048, 4, 2, 0x1232)
