@@ -387,6 +387,14 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        (N = 2,048, 4 primes in digits of 2) with its key for s(X^k), STORE. The result decodes to
        the rotated slots within the bound.
      - Verilator
+   * - ``top_ckks_chain_2048``
+     - 16, 2,048
+     - one job at N = 2,048 over 4 primes and one special prime: ``CMULT``, ``RESCALE`` by q_3 and
+       ``ROTATE`` by 2 slots, whose special prime is the dropped q_3, STORE. It decodes to the
+       rotated product within the bound. A second job in the same context follows at N = 1,024 with
+       30-bit primes: ``KEYSWITCH`` over 2 primes in one digit with 2 special primes, checked on the
+       integers.
+     - Verilator
    * - ``top_sequence_fault``
      - 16, 512
      - the test's own microcode: a sequence entry that faults with ``LMF_FAULT_PARAM`` when expanded,
@@ -584,6 +592,9 @@ cycles a second. The tests that fail are those of ``dv/known_failing.txt``: the 
 and LWE key switching end with an ``LMF_FAULT_OPCODE`` record, because their microcode needs
 micro-operations that the block does not implement.
 
+The rows marked as key switching runs come from runs of those tests alone with
+``dv/scripts/run_test.sh`` after the key switching sequences ended over Q, not from the full run.
+
 .. list-table::
    :header-rows: 1
 
@@ -619,14 +630,22 @@ micro-operations that the block does not implement.
      - 16 x 512
      - 7,284
      - fail in Verilator, known failing
+   * - ``top_ckks_chain_2048``
+     - 16 x 2048
+     - 199,583
+     - pass in Verilator (key switching runs)
    * - ``top_cmult_1024``
      - 16 x 512
-     - 48,689
-     - pass in Verilator
+     - 60,366
+     - pass in Verilator (key switching runs)
    * - ``top_cmult_4096``
      - 16 x 2048
-     - 98,194
-     - pass in Verilator
+     - 110,561
+     - pass in Verilator (key switching runs)
+   * - ``top_cmult_d2a2_2048``
+     - 16 x 2048
+     - 122,680
+     - pass in Verilator (key switching runs)
    * - ``top_cmux_1024``
      - 16 x 512
      - 38,495
@@ -697,12 +716,36 @@ micro-operations that the block does not implement.
      - pass in Verilator
    * - ``top_keyswitch_1024``
      - 16 x 512
-     - 37,381
-     - pass in Verilator
+     - 56,677
+     - pass in Verilator (key switching runs)
    * - ``top_keyswitch_4096``
      - 16 x 2048
-     - 71,753
-     - pass in Verilator
+     - 94,599
+     - pass in Verilator (key switching runs)
+   * - ``top_keyswitch_d1a3_2048``
+     - 16 x 1024
+     - 81,098
+     - pass in Verilator (key switching runs)
+   * - ``top_keyswitch_d1a3_4096``
+     - 16 x 2048
+     - 139,875
+     - pass in Verilator (key switching runs)
+   * - ``top_keyswitch_d2a2_2048``
+     - 16 x 1024
+     - 101,064
+     - pass in Verilator (key switching runs)
+   * - ``top_keyswitch_d2a2_4096``
+     - 16 x 2048
+     - 177,169
+     - pass in Verilator (key switching runs)
+   * - ``top_keyswitch_d3a1_2048``
+     - 16 x 1024
+     - 84,482
+     - pass in Verilator (key switching runs)
+   * - ``top_keyswitch_d3a1_4096``
+     - 16 x 2048
+     - 143,774
+     - pass in Verilator (key switching runs)
    * - ``top_lwe_keyswitch_1024``
      - 16 x 512
      - 7,396
@@ -765,12 +808,16 @@ micro-operations that the block does not implement.
      - pass in Verilator
    * - ``top_rotate_1024``
      - 16 x 512
-     - 43,298
-     - pass in Verilator
+     - 55,396
+     - pass in Verilator (key switching runs)
    * - ``top_rotate_4096``
      - 16 x 2048
-     - 81,655
-     - pass in Verilator
+     - 93,829
+     - pass in Verilator (key switching runs)
+   * - ``top_rotate_d2a2_2048``
+     - 16 x 2048
+     - 105,021
+     - pass in Verilator (key switching runs)
    * - ``top_sample_extract_1024``
      - 16 x 512
      - 9,884

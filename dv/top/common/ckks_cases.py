@@ -470,3 +470,88 @@ def rotate_case(outdir, lanes, pages, degree, levels, alpha, steps, job_number):
     print(f"peak {job.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
     setup.finish(ctx, job_number)
 
+
+def chain_case(outdir, lanes, pages, degree, levels, steps, other_degree, job_number):
+    """One job of CMULT, RESCALE by q_(L-1) and ROTATE by steps, with digits of one prime. The prime
+    dropped by the rescale is the special prime of the rotation. A KEYSWITCH job with another degree,
+    30-bit primes and digits of two primes follows in the same context."""
+    setup = Setup(outdir, lanes, pages, degree, levels + 1, degree + 0x1C + levels)
+    bench, primes, roots = setup.bench, setup.primes, setup.roots
+    limb_bytes = setup.limb_bytes
+    delta = 2.0 ** 30
+    slots = [setup.slots(), setup.slots()]
+    addresses = []
+    for values in slots:
+        message = ckks.encode(values, delta, degree)
+        pairs = ckks.encrypt(message, setup.secret, primes[:levels], roots[:levels], bench.rng)
+        addresses.append(setup.put_pairs(setup.to_eval(pairs)))
+    relin = ckks.switching_key(ckks.square(setup.secret, degree), setup.secret, primes, roots,
+                               bench.rng, levels, 1, factor=MONT_R)
+    relin_addr = put_switching_key(setup, relin)
+    relin_table = setup.constant_limbs(ckks.conversion_table(primes, levels))
+    half, key_rows = ckks.rescale_key(primes[:levels])
+    rescale_addr = setup.constant_limbs([v for row in key_rows for v in row])
+    galois = pow(5, steps, 2 * degree)
+    rotation = ckks.switching_key(ckks.automorph(setup.secret, galois, degree), setup.secret,
+                                  primes[:levels], roots[:levels], bench.rng, levels - 1, 1)
+    rotation_addr = put_switching_key(setup, rotation)
+    rotation_table = setup.constant_limbs(ckks.conversion_table(primes[:levels], levels - 1))
+    final = levels - 1
+    output_addr = bench.buffer(2 * final * limb_bytes, output=True)
+
+    ctx = bench.context(0)
+    ctx.begin(job_number, setup.params)
+    setup.load_pairs(ctx, 4, addresses[0], levels)
+    setup.load_pairs(ctx, 12, addresses[1], levels)
+    ctx.add(cmd.cmult(4, 12, 20, SCRATCH, relin_addr, limb_bytes, relin_table, limb_bytes, 1,
+                      levels))
+    ctx.add(cmd.free(4, cnt=2 * levels - 1))
+    ctx.add(cmd.free(12, cnt=2 * levels - 1))
+    ctx.add(cmd.rescale(20, 20, SCRATCH, levels, rescale_addr, limb_bytes, half))
+    ctx.add(cmd.free(20 + 2 * final, cnt=1))
+    ctx.add(cmd.rotate(20, 4, SCRATCH, galois, rotation_addr, limb_bytes, rotation_table,
+                       limb_bytes, 1, final))
+    setup.store_pairs(ctx, 4, output_addr, final)
+    job = ctx.end()
+
+    # second job: new degree, new primes, its own secret
+    other = Setup(outdir, lanes, pages, other_degree, 4, 0, bench=bench, bits=30)
+    coefficients = [bench.rng.integers(0, q, size=other_degree, dtype=np.uint64)
+                    for q in other.primes[:2]]
+    d_addr = bench.put_limbs([ntt_from_table(limb, other.primes[i], other.forward[i], lanes)
+                              for i, limb in enumerate(coefficients)])
+    square = ckks.square(other.secret, other_degree)
+    rows = ckks.switching_key(square, other.secret, other.primes, other.roots, bench.rng, 2, 2)
+    key_addr = put_switching_key(other, rows)
+    table_addr = other.constant_limbs(ckks.conversion_table(other.primes, 2))
+    switched_addr = bench.buffer(4 * other.limb_bytes, output=True)
+    ctx.begin(job_number + 1, other.params)
+    for i in range(2):
+        ctx.add(cmd.load(4 + i, d_addr + i * other.limb_bytes, other.params.logn, pidx=i))
+    ctx.add(cmd.keyswitch(4, 8, SCRATCH, key_addr, other.limb_bytes, table_addr, other.limb_bytes,
+                          2, 1))
+    other.store_pairs(ctx, 8, switched_addr, 2)
+    second = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=3000000)
+    ctx.wait_record(second.record, timeout=1000000)
+    bench.compare([(output_addr, 2 * final * limb_bytes), (switched_addr, 4 * other.limb_bytes)])
+
+    # rotated product of the slots at scale delta^2 / q_(L-1)
+    scale = delta * delta / primes[levels - 1]
+    result = setup.read_pairs(output_addr, final)
+    error = setup.decode_error(result, primes[:final], scale, np.roll(slots[0] * slots[1], -steps))
+    fresh = ckks.fresh_bound(degree, setup.weight)
+    relinearization = degree * switching_bound(setup, levels, 1)
+    rotating = degree * switching_bound(setup, final, 1, primes[:levels])
+    bound = ((2 * delta * fresh + fresh * fresh + relinearization) / primes[levels - 1]
+             + ckks.rescale_bound(degree, setup.weight) + rotating) / scale
+    if error > bound:
+        raise ValueError(f"model chain decrypts with error {error:.3g}, bound {bound:.3g}")
+
+    switched = other.to_coef(other.read_pairs(switched_addr, 2))
+    expected, rounded = ckks.switch_exact(coefficients, rows, other.primes, other.roots, 2)
+    _check_lowered("model key switching of the second job", switched, expected, rounded,
+                   other.primes[:2], 2)
+    print(f"peaks {job.peak} and {second.peak} pages, slot error {error:.3g}, bound {bound:.3g}")
+    setup.finish(ctx, job_number + 1)
