@@ -2018,6 +2018,26 @@ that every lane needs. We propose one arithmetic opcode for it.
 
 Until the opcode exists, the expander treats it as unknown and faults with ``LMF_FAULT_OPCODE``.
 
+Programmable bootstrap
+~~~~~~~~~~~~~~~~~~~~~~
+
+A TFHE bootstrap of an LWE sample of dimension n, held in one limb as in the LWE key switching
+section, needs no command of its own. Messages take p values, and message m is encoded as m q / 2p,
+so that its phase after the switch to modulus 2N lies in [0, N). Word k of the test polynomial TV
+holds f(floor(k p / N)) times the output scale. The job runs:
+
+#. ``RDIV`` of the sample with ``IMM`` = 2N for the switched mask, and ``NEG`` then ``RDIV`` for the
+   negated switched body;
+#. ``MONO_INDIRECT`` of the accumulator (0, TV) by word n of the negated body;
+#. ``BLIND_ROTATE`` of indices 0 to n - 1;
+#. ``EXTRACT`` at 0 of the accumulator's a for the mask of sample 0, and ``MONO`` by X^n of its b
+   followed by a ``MUL`` with a limb that holds M(1) in word n and zero elsewhere, for the body in
+   word n;
+#. ``LWE_KEYSWITCH`` of indices 0 to N - 1 back to the key of dimension n.
+
+The result decrypts to f(m) times the output scale. Software adds half a box (q / 4p) to the body
+before the bootstrap, so that noise of either sign keeps the switched phase inside its box.
+
 CKKS ciphertexts
 ~~~~~~~~~~~~~~~~
 

@@ -322,6 +322,30 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        at N = 2,048), STORE. The model's result decrypts under the small key to the body minus the
        switched part of the inner product. Needs ``MAC_BROADCAST``.
      - Verilator
+   * - ``top_sample_extract_corner_1024``
+     - 16, 512
+     - ``SAMPLE_EXTRACT`` of sample 0 alone and of sample N - 1 alone, and the same two samples by raw
+       ``EXTRACT`` (the body limb as ``EXTRACT`` at 0 of ``EXTRACT`` at j); all four limbs of each,
+       equal between the two forms and decrypting in the model to the message coefficient
+     - Verilator
+   * - ``top_blind_rotate_corner_1024``
+     - 16, 512
+     - ``MONO_INDIRECT`` of an accumulator by a mask word of 2N - 1 with ``IMM`` bits set above
+       log2 N, STORE, then ``BLIND_ROTATE`` (l = 2) of indices 0 to 2 and 3 to 5 in two commands over
+       the exponents 0, N, 2N - 1, 2N (which acts as 0), 7 * 2N + 5 (which acts as 5) and 2N - 1
+       under a key bit of zero, STORE. Both stored accumulators decrypt in the model to the test
+       polynomial times the expected monomial. Needs ``MONO_INDIRECT`` and ``MONO_SUB_INDIRECT``.
+     - Verilator
+   * - ``top_bootstrap_1024``
+     - 16, 512
+     - a programmable bootstrap of one LWE sample with n = 16 and p = 4 through the job of the
+       programmable bootstrap section, with l = 2 and base 2^7 for both the blind rotation and the key
+       switching, STORE of the switched sample. The ring secret has 16 ones, because the 1 MB key
+       store cannot hold a dense key of N l rows, and every index whose key bit is zero reads one
+       shared encryption of zero with stride 0. The model's result decrypts to f(m). The test prints
+       the cycles from doorbell to completion record (``measure 0``). Needs ``MONO_INDIRECT``,
+       ``MONO_SUB_INDIRECT`` and ``MAC_BROADCAST``.
+     - Verilator
    * - ``top_rescale_1024``, ``top_rescale_4096``
      - 16, 512 and 16, 1,024
      - LOAD of a CKKS ciphertext of 4 primes (N = 1,024) or 3 primes (N = 4,096) in evaluation form,
@@ -790,7 +814,7 @@ The following top-level tests have not landed:
   and TFHE stream;
 - an under-declared peak, and twiddle tables rewritten across two contexts;
 - error responses on ring bursts, and a full completion ring;
-- ``PACK``, a bootstrap, the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
+- ``PACK``, the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
   by a job of another degree and other primes;
 - ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` as raw micro-operations at the top level.
 

@@ -236,3 +236,244 @@ def lwe_keyswitch_case(outdir, lanes, pages, degree, small_dim, base_log, levels
                          np.array([expected], dtype=np.uint64), q)
     print(f"peak {job.peak} pages, decryption error {error} of {q // 16}")
     _finish(bench, ctx, job_number)
+
+
+def _lwe_keyswitch_runs(secret, rows, zero_row, limb_bytes):
+    """(first, count, address, stride) of LWE_KEYSWITCH commands covering indices 0 to N - 1.
+
+    The key memory holds 1 MB, far less than the N l rows of a dense key. The ring secret is
+    therefore sparse, every index whose key bit is zero reads one shared encryption of zero with
+    stride 0, and every index whose bit is one has its own l rows.
+    """
+    runs = []
+    index = 0
+    degree = len(secret)
+    while index < degree:
+        if secret[index]:
+            runs.append((index, 1, rows[index], limb_bytes))
+            index += 1
+            continue
+        end = index
+        while end < degree and not secret[end] and end - index < 255:
+            end += 1
+        runs.append((index, end - index, zero_row, 0))
+        index = end
+    return runs
+
+
+def bootstrap_case(outdir, lanes, pages, degree, small_dim, base_log, levels, weight, lookup,
+                   message, job_number):
+    """Programmable bootstrap of one LWE sample of dimension n, ending under the same key.
+
+    The steps are those of the usual TFHE bootstrap: switch to modulus 2N, rotate the test
+    polynomial by the body, blind-rotate over all n mask words, extract sample 0 and switch its
+    key from the ring secret back to the LWE secret.
+    """
+    bench, q, psi, params = _setup(outdir, lanes, pages, degree, base_log, levels, degree + 5)
+    rng = bench.rng
+    logn = params.logn
+    limb_bytes = 4 * degree
+    two_n = 2 * degree
+    plain = len(lookup)
+    delta = q // (2 * plain)
+
+    # KEYS
+    small_secret = rng.integers(0, 2, size=small_dim, dtype=np.uint64)
+    secret = np.zeros(degree, dtype=np.uint64)
+    secret[rng.choice(degree, size=weight, replace=False)] = 1
+    bsk = []
+    for i in range(small_dim):
+        mu = np.zeros(degree, dtype=np.uint64)
+        mu[0] = small_secret[i]
+        bsk.append(tfhe.rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng))
+    bsk_addr = bench.put_limbs(np.concatenate(bsk), key=True)
+
+    def small_sample(value, noise):
+        row = np.zeros(degree, dtype=np.uint64)
+        row[:small_dim] = rng.integers(0, q, size=small_dim, dtype=np.uint64)
+        inner = int(sum(int(x) * int(y) for x, y in zip(row[:small_dim], small_secret)))
+        row[small_dim] = (inner + value + noise) % q
+        return row
+
+    weights = m.gadget_weights(q, base_log, levels)
+    zero_row = bench.put_limbs(m.to_mont(m.mod_neg(small_sample(0, 0), q), q), key=True)
+    rows = {}
+    for i in np.flatnonzero(secret):
+        rows[int(i)] = bench.put_limbs(
+            [m.to_mont(m.mod_neg(small_sample(weights[j], int(rng.integers(-4, 5))), q), q)
+             for j in range(levels)], key=True)
+    runs = _lwe_keyswitch_runs(secret, rows, zero_row, limb_bytes)
+
+    # INPUT SAMPLE AND TEST POLYNOMIAL
+    # The body carries half a box more than the message, so that the switched phase lies inside
+    # its box of N/p words whatever the sign of the noise, and no box wraps past X^N.
+    sample = small_sample(delta * message + delta // 2, int(rng.integers(-4, 5)))
+    test_poly = np.array([delta * lookup[k * plain // degree] for k in range(degree)],
+                         dtype=np.uint64)
+    selector = np.zeros(degree, dtype=np.uint64)
+    selector[small_dim] = m.to_mont(1, q)
+    input_addr = bench.put_limbs([np.zeros(degree, dtype=np.uint64), test_poly, sample, selector])
+    rotated_addr = bench.buffer(2 * limb_bytes, output=True)
+    output_addr = bench.buffer(limb_bytes, output=True)
+
+    # ONE JOB
+    ctx = bench.context(0)
+    ctx.begin(job_number, params)
+    ctx.add(cmd.load(4, input_addr, logn, cnt=3, stride=limb_bytes))
+
+    # modulus switch, then ACC = X^-b (0, test polynomial) with the negated switched body
+    ctx.add(cmd.uop("RDIV", dst=8, src0=6, logn=logn, imm=two_n))
+    ctx.add(cmd.uop("NEG", dst=9, src0=6, logn=logn))
+    ctx.add(cmd.uop("RDIV", dst=9, src0=9, logn=logn, imm=two_n))
+    ctx.add(cmd.uop("MONO_INDIRECT", dst=4, src0=4, src1=9, cnt=1, logn=logn, imm=small_dim))
+    ctx.add(cmd.free(6))
+    ctx.add(cmd.free(9))
+
+    # blind rotation over all n mask words, then sample 0 of the accumulator
+    ctx.add(cmd.blind_rotate(4, 8, 32, 0, small_dim, bsk_addr, limb_bytes, 0, levels))
+    ctx.add(cmd.free(8))
+    ctx.add(cmd.store(4, rotated_addr, logn, cnt=1, stride=limb_bytes))
+    ctx.add(cmd.uop("EXTRACT", dst=10, src0=4, logn=logn, imm=0))
+    ctx.add(cmd.uop("MONO", dst=11, src0=5, logn=logn, imm=small_dim))
+    ctx.add(cmd.uop("MUL", dst=11, src0=11, src1=7, logn=logn))
+    ctx.add(cmd.free(4, cnt=1))
+    ctx.add(cmd.free(7))
+
+    # key switching from the ring secret back to the LWE secret
+    for first, count, address, stride in runs:
+        ctx.add(cmd.lwe_keyswitch(10, 11, 40, first, count, address, stride, 0, levels))
+    ctx.add(cmd.store(11, output_addr, logn))
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=1500000)
+    bench.line("measure 0")
+    bench.compare([(rotated_addr, 2 * limb_bytes), (output_addr, limb_bytes)])
+
+    # The model's result must decrypt to f(m) under the LWE secret.
+    result = bench.data.read_words(output_addr, degree)
+    if result[small_dim + 1:].any():
+        raise ValueError("model bootstrap wrote above word n")
+    inner = int(sum(int(result[k]) * int(small_secret[k]) for k in range(small_dim)))
+    phase = (int(result[small_dim]) - inner) % q
+    error = _check_phase("bootstrap", np.array([phase], dtype=np.uint64),
+                         np.array([delta * lookup[message]], dtype=np.uint64), q)
+    print(f"peak {job.peak} pages, {len(runs)} key switching commands, f({message}) = "
+          f"{lookup[message]}, decryption error {error} of {q // 16}")
+    _finish(bench, ctx, job_number)
+
+
+def blind_rotate_corner_case(outdir, lanes, pages, degree, base_log, levels, job_number):
+    """Blind rotation with the exponents 0, N and 2N - 1, and words with bits above log2 N + 1."""
+    bench, q, psi, params = _setup(outdir, lanes, pages, degree, base_log, levels, degree + 6)
+    rng = bench.rng
+    logn = params.logn
+    limb_bytes = 4 * degree
+    two_n = 2 * degree
+
+    # MASK WORDS AND KEY BITS
+    # Word 3 is 2N, which rounding can give and which acts as 0. Word 4 has bits above log2 N + 1
+    # and acts as 5. Word 5 is 2N - 1 under a key bit of zero, so its step must leave ACC alone.
+    corners = [0, degree, two_n - 1, two_n, 7 * two_n + 5, two_n - 1]
+    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
+    secret[:5] = 1
+    secret[5] = 0
+    mask = rng.integers(0, q, size=degree, dtype=np.uint64)
+    mask[:len(corners)] = corners
+    keys = []
+    for i in range(len(corners)):
+        mu = np.zeros(degree, dtype=np.uint64)
+        mu[0] = secret[i]
+        keys.append(tfhe.rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng))
+    key_addr = bench.put_limbs(np.concatenate(keys), key=True)
+    key_stride = 4 * levels * limb_bytes
+    test_poly = _message(rng, degree, q)
+    acc = tfhe.rlwe_encrypt(test_poly, secret, q, rng)
+    input_addr = bench.put_limbs([acc[0], acc[1], mask])
+    start_addr = bench.buffer(2 * limb_bytes, output=True)
+    output_addr = bench.buffer(2 * limb_bytes, output=True)
+
+    # ONE JOB
+    # The first rotation reads word 2 with IMM bits set above log2 N, which must be ignored.
+    ctx = bench.context(0)
+    ctx.begin(job_number, params)
+    ctx.add(cmd.load(4, input_addr, logn, cnt=2, stride=limb_bytes))
+    ctx.add(cmd.uop("MONO_INDIRECT", dst=4, src0=4, src1=6, cnt=1, logn=logn,
+                    imm=3 * degree + 2))
+    ctx.add(cmd.store(4, start_addr, logn, cnt=1, stride=limb_bytes))
+    ctx.add(cmd.blind_rotate(4, 6, 32, 0, 3, key_addr, limb_bytes, 0, levels))
+    ctx.add(cmd.blind_rotate(4, 6, 32, 3, 3, key_addr + 3 * key_stride, limb_bytes, 0, levels))
+    ctx.add(cmd.store(4, output_addr, logn, cnt=1, stride=limb_bytes))
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=300000)
+    bench.compare([(start_addr, 2 * limb_bytes), (output_addr, 2 * limb_bytes)])
+
+    # The start must be X^(2N - 1) times the test polynomial, and the end X^(2N - 1 + sum a_i s_i).
+    rotation = two_n - 1
+    start = bench.data.read_words(start_addr, 2 * degree).reshape(2, degree)
+    _check_phase("start rotation", tfhe.rlwe_phase(start[0], start[1], secret, q),
+                 m.monomial_mul(test_poly, rotation, q), q)
+    for word, bit in zip(corners, secret):
+        rotation = (rotation + (word % two_n) * int(bit)) % two_n
+    result = bench.data.read_words(output_addr, 2 * degree).reshape(2, degree)
+    error = _check_phase("blind rotation", tfhe.rlwe_phase(result[0], result[1], secret, q),
+                         m.monomial_mul(test_poly, rotation, q), q)
+    print(f"peak {job.peak} pages, rotation {rotation}, decryption error {error} of {q // 16}")
+    _finish(bench, ctx, job_number)
+
+
+def sample_extract_corner_case(outdir, lanes, pages, degree, job_number):
+    """Samples 0 and N - 1 alone, by SAMPLE_EXTRACT of one sample and by raw EXTRACT."""
+    bench, q, psi, params = _setup(outdir, lanes, pages, degree, 0, 0, degree + 7)
+    rng = bench.rng
+    logn = params.logn
+    limb_bytes = 4 * degree
+
+    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
+    message = _message(rng, degree, q)
+    a, b_poly = tfhe.rlwe_encrypt(message, secret, q, rng)
+    input_addr = bench.put_limbs([a, b_poly])
+    commands = []
+    for first in (0, degree - 1):
+        commands.append((first, bench.buffer(limb_bytes, output=True),
+                         bench.buffer(limb_bytes, output=True)))
+    raw_addr = bench.buffer(4 * limb_bytes, output=True)
+
+    # ONE JOB
+    # The raw extractions also give the body limbs X^-j b as EXTRACT at 0 of EXTRACT at j.
+    ctx = bench.context(0)
+    ctx.begin(job_number, params)
+    ctx.add(cmd.load(4, input_addr, logn, cnt=1, stride=limb_bytes))
+    for first, masks, bodies in commands:
+        ctx.add(cmd.sample_extract(4, 40, first, 1, masks, limb_bytes, bodies, pidx=0))
+    for slot, index in enumerate((0, degree - 1)):
+        ctx.add(cmd.uop("EXTRACT", dst=8 + 2 * slot, src0=4, logn=logn, imm=index))
+        ctx.add(cmd.uop("EXTRACT", dst=12, src0=5, logn=logn, imm=index))
+        ctx.add(cmd.uop("EXTRACT", dst=9 + 2 * slot, src0=12, logn=logn, imm=0))
+    ctx.add(cmd.store(8, raw_addr, logn, cnt=3, stride=limb_bytes))
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=200000)
+    bench.compare([region for _, masks, bodies in commands
+                   for region in ((masks, limb_bytes), (bodies, limb_bytes))] +
+                  [(raw_addr, 4 * limb_bytes)])
+
+    # Every sample must decrypt to its coefficient, and both forms must agree.
+    worst = 0
+    for slot, (first, masks, bodies) in enumerate(commands):
+        mask = bench.data.read_words(masks, degree)
+        body_limb = bench.data.read_words(bodies, degree)
+        raw_mask = bench.data.read_words(raw_addr + 2 * slot * limb_bytes, degree)
+        raw_body = bench.data.read_words(raw_addr + (2 * slot + 1) * limb_bytes, degree)
+        if not (np.array_equal(mask, raw_mask) and np.array_equal(body_limb, raw_body)):
+            raise ValueError(f"model sample {first}: command and raw extraction differ")
+        expected_mask, _ = m.extract_lwe(a, b_poly, first, q)
+        if not np.array_equal(mask, expected_mask):
+            raise ValueError(f"model mask of sample {first} is not the extracted mask")
+        inner = int(sum(int(x) * int(y) for x, y in zip(mask, secret)) % q)
+        phase = (int(body_limb[0]) - inner) % q
+        worst = max(worst, _check_phase(f"sample {first}", np.array([phase], dtype=np.uint64),
+                                        message[first:first + 1], q))
+    print(f"peak {job.peak} pages, decryption error {worst} of {q // 16}")
+    _finish(bench, ctx, job_number)
+
