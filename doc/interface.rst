@@ -1650,15 +1650,18 @@ address and value, every directory word included, for software to write through 
      - ``LWE_KEYSWITCH`` with l = 3 (needs ``MAC_BROADCAST``, not yet implemented)
    * - 10
      - ``SAMPLE_EXTRACT``
+   * - 11
+     - ``PACK``, merge of two ciphertexts
    * - 12
      - ``BLIND_ROTATE`` with l = 3 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
    * - 13
      - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
    * - 14
      - ``MOD_LOWER`` as BFV modulus switching with rounding
-   * - 11
-     - ``PACK``, not yet written: its entry is empty and a descriptor naming it faults with
-       ``LMF_FAULT_OPCODE``
+   * - 15
+     - ``PACK``, trace step
+   * - 16
+     - ``PACK``, LWE samples to RLWE ciphertexts
 
 External product
 ~~~~~~~~~~~~~~~~
@@ -2017,6 +2020,134 @@ that every lane needs. We propose one arithmetic opcode for it.
   The multiplier and adder checks are those of ``MAC``.
 
 Until the opcode exists, the expander treats it as unknown and faults with ``LMF_FAULT_OPCODE``.
+
+LWE-to-RLWE packing
+~~~~~~~~~~~~~~~~~~~
+
+``PACK`` packs n = 2^d LWE samples of dimension N, 1 <= n <= N, into one RLWE ciphertext with the
+recursive packing of Chen, Dai, Kim and Song ("Efficient Homomorphic Conversion Between (Ring) LWE
+Ciphertexts"). Sample j has the mask a_j and the body b_j under the ring secret s read as
+an N-word vector, and its phase is b_j - <a_j, s>. The packed ciphertext has the phase
+
+    N (phase_0 + phase_1 X^(N/n) + ... + phase_(n-1) X^((n-1) N/n))
+
+plus the key switching noise, and every other coefficient of its phase is zero apart from that
+noise. Software that wants the messages themselves encodes them with a scale N times smaller.
+
+The packing is three kinds of ``PACK`` command, each with its own sequence.
+
+- ``SEQ`` 16 turns samples into RLWE ciphertexts (a, b) whose phase has the sample's phase as its
+  constant coefficient. ``EXTRACT`` at index 0 turns a mask into such an a, and ``EXTRACT`` at
+  index t brings word t of the body limb to word 0.
+- ``SEQ`` 11 merges two ciphertexts E and O into E with the monomial exponent e and the
+  automorphism exponent g:
+
+      E = (E + X^e O) + tau_g(E - X^e O)
+
+  where tau_g maps X to X^g and then switches the key from s(X^g) back to s.
+- ``SEQ`` 15 is one trace step, E = E + tau_g(E).
+
+For ciphertexts r = 0 to n - 1, software runs merge level k = 1 to d with e = N / 2^k and
+g = 2^k + 1, merging ciphertext r + n / 2^k into ciphertext r for every r below n / 2^k. It then runs
+the trace steps for k = d + 1 to log2 N with g = 2^k + 1, which clear the coefficients that are not
+multiples of N / n. A merge can run as soon as both of its inputs exist, so software may interleave
+conversions and merges to keep fewer ciphertexts resident.
+
+The key of an automorphism has l rows. Row j is an RLWE encryption under s of -g_j s(X^g), where g_j
+is the weight of digit j of the signed gadget decomposition, in evaluation form and in Montgomery
+form. The key switching decomposes the a of the automorphism, multiplies the digits into the rows
+and adds the sum to the automorphism, so the result decrypts under s to the automorphism's phase.
+
+.. list-table:: Operands of ``SEQ`` 16
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - run of V masks, mask t in h0 + t
+   * - handle base 1 (h1)
+     - output, ciphertext t with a in h1 + 2t and b in h1 + 2t + 1, coefficient form
+   * - handle base 2 (h2)
+     - body limb, body of sample t in word first + t, as ``SAMPLE_EXTRACT`` writes it
+   * - immediate 0
+     - first, 0 to N - 1
+   * - immediate 1
+     - bits [4:0] prime index, bits [12:8] zero, bits [23:16] V, 1 to 255
+   * - handle bases 3 to 7, host addresses, strides
+     - not used
+
+first + V must not exceed N. The prime index is read through the gadget word, as for
+``SAMPLE_EXTRACT``. The sequence emits 2V micro-operations, for t = 0 to V - 1 an ``EXTRACT`` with
+``DST`` h1 + 2t, ``SRC0`` h0 + t and ``IMM`` 0, and an ``EXTRACT`` with ``DST`` h1 + 2t + 1,
+``SRC0`` h2 and ``IMM`` first + t. It frees nothing.
+
+.. list-table:: Operands of ``SEQ`` 11 and ``SEQ`` 15
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle base 0 (h0)
+     - E, a in h0 and b in h0 + 1, coefficient form, updated in place
+   * - handle base 1 (h1)
+     - O, a in h1 and b in h1 + 1, coefficient form, left as it is (``SEQ`` 11 only)
+   * - handle base 2 (h2)
+     - scratch run of l + 6 handles, unmapped at the end: X^e O and then tau_g in h2 and h2 + 1,
+       E - X^e O and then the accumulators in h2 + 2 and h2 + 3, key rows in h2 + 4 and h2 + 5,
+       digits from h2 + 6
+   * - host address 0, stride 0
+     - key of g, limb c of row j at ``address + (2j + c) * stride``
+   * - immediate 0
+     - e, below 2N (``SEQ`` 11 only)
+   * - immediate 1
+     - g, odd and below 2N
+   * - handle bases 3 to 7, host address 1, stride 1
+     - not used
+
+The gadget comes from the parameter block, and l must be 2 to 8. With l = 1 the key-row loop has a
+count of zero, so the command faults with ``LMF_FAULT_PARAM`` before its first micro-operation. With
+l above 8 the ``DECOMP`` faults with ``LMF_FAULT_PARAM`` after the operations before it have been
+dispatched. Both sequences work on prime 0 of the job, because the two immediates carry the
+exponents and the gadget word is needed for the decomposition.
+
+``SEQ`` 11 emits 11 + 3l micro-operations (17 for l = 2, 20 for l = 3) and ``SEQ`` 15 emits 8 + 3l.
+
+.. list-table:: ``SEQ`` 11
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``MONO``
+     - ``DST`` h2, ``SRC0`` h1, ``CNT`` 1, ``IMM`` e
+   * - ``SUB``
+     - ``DST`` h2 + 2, ``SRC0`` h0, ``SRC1`` h2, ``CNT`` 1
+   * - ``ADD``
+     - ``DST`` h0, ``SRC0`` h0, ``SRC1`` h2, ``CNT`` 1
+   * - ``AUTO_COEF``
+     - ``DST`` h2, ``SRC0`` h2 + 2, ``CNT`` 1, ``IMM`` g
+   * - ``DECOMP``
+     - ``DST`` h2 + 6 (``CNT`` l - 1), ``SRC0`` h2, ``IMM`` the gadget word
+   * - ``NTT_FWD``
+     - ``DST`` and ``SRC0`` h2 + 6, ``CNT`` l - 1
+   * - ``KEY_LOAD``
+     - ``DST`` h2 + 4 (``CNT`` 1), row 0
+   * - ``MUL``, c = 0 and 1
+     - ``DST`` h2 + 2 + c, ``SRC0`` h2 + 6, ``SRC1`` h2 + 4 + c
+   * - for j = 1 to l - 1: ``KEY_LOAD``
+     - ``DST`` h2 + 4 (``CNT`` 1), row j
+   * - and ``MAC``, c = 0 and 1
+     - ``DST`` and ``SRC2`` h2 + 2 + c, ``SRC0`` h2 + 6 + j, ``SRC1`` h2 + 4 + c
+   * - ``NTT_INV``
+     - ``DST`` and ``SRC0`` h2 + 2, ``CNT`` 1
+   * - ``ADD``
+     - ``DST`` h2 + 3, ``SRC0`` h2 + 3, ``SRC1`` h2 + 1
+   * - ``ADD``
+     - ``DST`` h0, ``SRC0`` h0, ``SRC1`` h2 + 2, ``CNT`` 1
+   * - ``FREE``
+     - h2 to h2 + 5
+   * - ``FREE``
+     - h2 + 6 to h2 + 5 + l
+
+``SEQ`` 15 is the same without the first three operations, and its ``AUTO_COEF`` reads h0.
 
 Programmable bootstrap
 ~~~~~~~~~~~~~~~~~~~~~~

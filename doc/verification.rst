@@ -37,7 +37,8 @@ memory whatever order it issues them in.
      - the address map of the top-level bench, context programming, rings, records, scripts and
        expected images
    * - ``tfhe``
-     - RLWE encryption and RGSW key rows for the external product, CMUX and blind rotation
+     - RLWE encryption, RGSW key rows for the external product, CMUX and blind rotation, and the
+       automorphism keys of ``PACK``
    * - ``ckks``
      - CKKS encoding through the canonical embedding, RNS encryption and decryption, rescale and
        centred lift computed directly on the integers, the rescale and raise key tables, and the
@@ -61,7 +62,10 @@ The model is checked by ``python3 dv/model/selftest.py`` before it is trusted:
 - the external product of an RLWE encryption with an RGSW key decrypts to the expected message;
 - ``CMUX``, ``SAMPLE_EXTRACT``, ``BLIND_ROTATE`` and ``LWE_KEYSWITCH`` expand to the operation tables
   of their sections, ``MONO_SUB_INDIRECT`` takes its exponent from the named word modulo 2N, and
-  ``MAC_BROADCAST`` multiplies every lane by the named word.
+  ``MAC_BROADCAST`` multiplies every lane by the named word;
+- the three ``PACK`` sequences expand to the operation tables of the packing section, l = 1 and 9
+  fault with ``LMF_FAULT_PARAM``, and the packing recipe applied to phases alone leaves N times
+  each phase on its coefficient and zero elsewhere.
 
 Each top-level test of a TFHE command also decrypts the model's result before the block is held to
 it. Each test of a CKKS command first checks the model's result against the same operation done
@@ -345,6 +349,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        shared encryption of zero with stride 0. The model's result decrypts to f(m). The test prints
        the cycles from doorbell to completion record (``measure 0``). Needs ``MONO_INDIRECT``,
        ``MONO_SUB_INDIRECT`` and ``MAC_BROADCAST``.
+     - Verilator
+   * - ``top_pack_1024``, ``top_pack_2048``
+     - 16, 512 and 16, 1,024
+     - ``PACK`` of 8 LWE samples at N = 1,024 and of 4 at N = 2,048 (l = 3, base 2^8): one
+       conversion, the merges of every level and the trace steps down to the subring, STORE. The
+       model's ciphertext decrypts to N times each sample's phase on its coefficient and to zero
+       elsewhere. The test prints the cycles from doorbell to completion record.
      - Verilator
    * - ``top_rescale_1024``, ``top_rescale_4096``
      - 16, 512 and 16, 1,024
@@ -814,7 +825,7 @@ The following top-level tests have not landed:
   and TFHE stream;
 - an under-declared peak, and twiddle tables rewritten across two contexts;
 - error responses on ring bursts, and a full completion ring;
-- ``PACK``, the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
+- the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
   by a job of another degree and other primes;
 - ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` as raw micro-operations at the top level.
 

@@ -280,7 +280,7 @@ def test_expansion():
     for bad, code in ((m.uop("ADD", dst=0, src0=250, cnt=7, logn=10), "HANDLE"),
                       (m.uop("ADD", logn=11), "PARAM"), (m.uop("ADD", logn=10, pidx=1), "PARAM"),
                       (m.uop("JOB_END"), "OPCODE"), (m.uop_descriptor(0x09), "OPCODE"),
-                      (m.procedure(0x1B, 11), "OPCODE"), (m.procedure(0x17, 7 + 64), "OPCODE")):
+                      (m.procedure(0x1B, 10), "OPCODE"), (m.procedure(0x17, 7 + 64), "OPCODE")):
         try:
             expander.expand(bad, params, window, window)
             check(f"fault {code}", False)
@@ -411,6 +411,66 @@ def test_tfhe_commands():
                                                      np.uint64(exponents[9]), q)))
 
 
+def test_pack():
+    expander = m.Expander(m.shipped_microcode(), 16)
+    window = m.Window(0, 1 << 47)
+    q = m.ntt_primes(31, 1024)[0]
+
+    # operation tables of the three sequences
+    for levels in (2, 3, 8):
+        params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 7, levels)
+        switch = ["DECOMP", "NTT_FWD", "KEY_LOAD", "MUL", "MUL"]
+        switch += ["KEY_LOAD", "MAC", "MAC"] * (levels - 1)
+        switch += ["NTT_INV", "ADD", "ADD", "FREE", "FREE"]
+        ops = expander.expand(m.pack_merge(20, 30, 40, 256, 5, 0x40000, 4096), params, window,
+                              window)
+        check(f"pack merge l={levels} sequence", [op.name for op in ops] ==
+              ["MONO", "SUB", "ADD", "AUTO_COEF"] + switch)
+        check(f"pack merge l={levels} exponents", (ops[0].imm, ops[3].imm) == (256, 5) and
+              all(op.pidx == 0 for op in ops if op.name != "FREE"))
+        check(f"pack merge l={levels} key rows", [op.addr for op in ops if op.name == "KEY_LOAD"]
+              == [0x40000 + 4096 * 2 * j for j in range(levels)])
+        check(f"pack merge l={levels} digits",
+              [op.src0 for op in ops if op.name == "MAC"] ==
+              [46 + j for j in range(1, levels) for _ in range(2)])
+        ops = expander.expand(m.pack_trace(20, 40, 9, 0x40000, 4096), params, window, window)
+        check(f"pack trace l={levels} sequence", [op.name for op in ops] == ["AUTO_COEF"] + switch)
+    for levels in (1, 9):
+        params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000)], 3, levels)
+        try:
+            expander.expand(m.pack_merge(20, 30, 40, 256, 5, 0x40000, 4096), params, window, window)
+            check(f"pack merge l={levels} faults", False)
+        except m.Fault as fault:
+            check(f"pack merge l={levels} faults", fault.code == m.FAULT["PARAM"] and
+                  len(fault.dispatched) == (0 if levels == 1 else 4))
+    params = m.ParamSet(10, [m.Prime(q, 0, 0x1000, 0x2000), m.Prime(q, 0, 0x1000, 0x2000)], 0, 0)
+    ops = expander.expand(m.pack_lwe(4, 16, 12, 100, 3, 1), params, window, window)
+    check("pack conversion", [(op.name, op.dst, op.src0, op.imm, op.pidx) for op in ops] ==
+          [("EXTRACT", 16 + 2 * t + h, 4 + t if h == 0 else 12, 0 if h == 0 else 100 + t, 1)
+           for t in range(3) for h in range(2)])
+
+    # The recipe on phases alone: the merge levels and the trace steps leave N phase_j on
+    # coefficient j N / n and zero elsewhere, whatever the other coefficients held.
+    n = 64
+    for count in (1, 2, 8, n):
+        phases = [random_poly(n, q) for _ in range(count)]
+        work = list(phases)
+        levels = count.bit_length() - 1
+        for k in range(1, levels + 1):
+            half = count >> k
+            for r in range(half):
+                shifted = m.monomial_mul(work[r + half], n >> k, q)
+                moved = m.automorph_coef(m.mod_sub(work[r], shifted, q), (1 << k) + 1, q)
+                work[r] = m.mod_add(m.mod_add(work[r], shifted, q), moved, q)
+        result = work[0]
+        for k in range(levels + 1, 7):
+            result = m.mod_add(result, m.automorph_coef(result, (1 << k) + 1, q), q)
+        expected = np.zeros(n, dtype=np.uint64)
+        for j in range(count):
+            expected[j * n // count] = int(phases[j][0]) * n % q
+        check(f"packing recipe of {count}", same(result, expected))
+
+
 # MEMORY IMAGES
 
 def test_ckks_commands():
@@ -515,7 +575,7 @@ def main():
     tests = [test_primes, test_arith, test_round_trip, test_direct, test_products,
              test_schoolbook_by_definition, test_automorphisms, test_monomial, test_extraction,
              test_twiddle_tables, test_decompose, test_expansion, test_external_product,
-             test_tfhe_commands, test_ckks_commands, test_image]
+             test_tfhe_commands, test_pack, test_ckks_commands, test_image]
     for test in tests:
         begin = time.time()
         try:

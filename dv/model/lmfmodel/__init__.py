@@ -10,9 +10,10 @@ from .primes import (MAX_DEGREE, MIN_DEGREE, check_parameters, is_ntt_friendly,
 from .command import (DESC_EXT_PRODUCT, FAULT, OP, Executor, Expander, Fault, Limb, MicroOp,
                       ParamSet, Prime, Window, bfv_mod_switch, blind_rotate, cmult, cmux,
                       ext_product, fence, free, job_begin, job_end, keyswitch, load, lwe_keyswitch,
-                      mod_lower, mod_raise, procedure, record_words, rescale, rotate,
-                      sample_extract, shipped_microcode, store, uop, uop_descriptor)
+                      mod_lower, mod_raise, pack_lwe, pack_merge, pack_trace, procedure,
+                      record_words, rescale, rotate, sample_extract, shipped_microcode, store, uop,
+                      uop_descriptor)
 from .scale import decompose, gadget_weights, quotient_remainder, rounded_div
-from .tfhe import centered, rgsw_key_limbs, rlwe_encrypt, rlwe_phase
+from .tfhe import automorphism_key_limbs, centered, rgsw_key_limbs, rlwe_encrypt, rlwe_phase
 from .twiddle import intt_from_table, ntt_from_table, pass_stages, table_beats
 from .twiddle import twiddle_table as compact_twiddle_table

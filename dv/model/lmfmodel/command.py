@@ -29,6 +29,7 @@ DESC_EXT_PRODUCT = 0x17
 DESC_BLIND_ROTATE = 0x18
 DESC_LWE_KEYSWITCH = 0x19
 DESC_SAMPLE_EXTRACT = 0x1A
+DESC_PACK = 0x1B
 PROCEDURES = range(0x10, 0x1C)
 
 # MICRO-OPERATION OPCODES
@@ -222,6 +223,20 @@ LWE_KEYSWITCH_SEQ = {2: 13, 3: 9}
 def lwe_keyswitch(h_mask, h_acc, h_scratch, first, count, key_addr, key_stride, pidx, levels):
     return procedure(DESC_LWE_KEYSWITCH, LWE_KEYSWITCH_SEQ[levels], (h_mask, h_acc, h_scratch),
                      addr0=key_addr, stride0=key_stride, imm0=pidx, imm1=count << 16 | first)
+
+
+def pack_lwe(h_masks, h_out, h_body, first, count, pidx, seq=16):
+    return procedure(DESC_PACK, seq, (h_masks, h_out, h_body), imm0=first, imm1=count << 16 | pidx)
+
+
+def pack_merge(h_even, h_odd, h_scratch, exponent, galois, key_addr, key_stride, seq=11):
+    return procedure(DESC_PACK, seq, (h_even, h_odd, h_scratch), addr0=key_addr,
+                     stride0=key_stride, imm0=exponent, imm1=galois)
+
+
+def pack_trace(h_in, h_scratch, galois, key_addr, key_stride, seq=15):
+    return procedure(DESC_PACK, seq, (h_in, 0, h_scratch), addr0=key_addr, stride0=key_stride,
+                     imm1=galois)
 
 
 def cmult(h_a, h_b, h_out, h_scratch, key_addr, key_stride, tensor_addr, tensor_stride, seq=0):

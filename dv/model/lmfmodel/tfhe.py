@@ -1,7 +1,7 @@
 import numpy as np
 
 from .arith import mod_add, mod_sub, to_mont, words
-from .poly import negacyclic_mul_schoolbook, ntt
+from .poly import automorph_coef, negacyclic_mul_schoolbook, ntt
 from .scale import gadget_weights
 
 
@@ -45,3 +45,18 @@ def rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng, noise=4):
                 b = mod_add(b, scaled, q)
             rows.append([to_mont(ntt(limb, q, psi), q) for limb in (a, b)])
     return np.array([limb for row in rows for limb in row], dtype=np.uint64)
+
+
+def automorphism_key_limbs(galois, secret, q, psi, base_log, levels, rng, noise=4):
+    """Key switching key from s(X^galois) back to s, row j limb c, evaluation and Montgomery form.
+
+    Row j encrypts -g_j s(X^galois), so that the digits of the automorphism's a, multiplied into
+    the rows and added to its b, give a ciphertext under s with the same phase.
+    """
+    moved = automorph_coef(secret, galois, q)
+    rows = []
+    for weight in gadget_weights(q, base_log, levels):
+        a, b = rlwe_encrypt(mod_sub(0, words(moved) * np.uint64(weight) % np.uint64(q), q), secret,
+                            q, rng, noise)
+        rows += [to_mont(ntt(limb, q, psi), q) for limb in (a, b)]
+    return np.array(rows, dtype=np.uint64)

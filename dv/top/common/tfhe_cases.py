@@ -477,3 +477,71 @@ def sample_extract_corner_case(outdir, lanes, pages, degree, job_number):
     print(f"peak {job.peak} pages, decryption error {worst} of {q // 16}")
     _finish(bench, ctx, job_number)
 
+
+def pack_case(outdir, lanes, pages, degree, count, base_log, levels, job_number):
+    """PACK of count LWE samples of dimension N into one RLWE ciphertext, by the usual recursive
+    packing and then the trace down to the subring of X^(N/count).
+
+    Sample j lands on coefficient j N / count, multiplied by N, and every other coefficient is
+    cleared. The inputs carry m_j q / 8N, so the result decrypts to m_j q / 8 there.
+    """
+    bench, q, psi, params = _setup(outdir, lanes, pages, degree, base_log, levels, degree + 8)
+    rng = bench.rng
+    logn = params.logn
+    limb_bytes = 4 * degree
+    steps = count.bit_length() - 1
+    if 1 << steps != count:
+        raise ValueError("the sample count must be a power of two")
+    scale = q // (8 * degree)
+
+    # LWE SAMPLES UNDER THE RING SECRET, BODIES IN ONE LIMB
+    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
+    messages = rng.integers(0, 8, size=count)
+    masks = rng.integers(0, q, size=(count, degree), dtype=np.uint64)
+    bodies = np.zeros(degree, dtype=np.uint64)
+    for j in range(count):
+        inner = int(sum(int(x) * int(y) for x, y in zip(masks[j], secret)))
+        bodies[j] = (inner + int(messages[j]) * scale + int(rng.integers(-4, 5))) % q
+    input_addr = bench.put_limbs(np.concatenate([masks, bodies[None, :]]))
+
+    # AUTOMORPHISM KEYS FOR 2^k + 1, k = 1 TO log2 N
+    keys = {}
+    for k in range(1, logn + 1):
+        galois = (1 << k) + 1
+        keys[k] = bench.put_limbs(
+            tfhe.automorphism_key_limbs(galois, secret, q, psi, base_log, levels, rng), key=True)
+    output_addr = bench.buffer(2 * limb_bytes, output=True)
+
+    # ONE JOB
+    # Ciphertext r sits in handles 16 + 2r and 17 + 2r, and merge k folds r + count/2^k into r.
+    ctx = bench.context(0)
+    ctx.begin(job_number, params)
+    ctx.add(cmd.load(4, input_addr, logn, cnt=count - 1, stride=limb_bytes))
+    ctx.add(cmd.load(12, input_addr + count * limb_bytes, logn))
+    ctx.add(cmd.pack_lwe(4, 16, 12, 0, count, 0))
+    ctx.add(cmd.free(4, cnt=count - 1))
+    ctx.add(cmd.free(12))
+    for k in range(1, steps + 1):
+        half = count >> k
+        for r in range(half):
+            ctx.add(cmd.pack_merge(16 + 2 * r, 16 + 2 * (r + half), 64, degree >> k,
+                                   (1 << k) + 1, keys[k], limb_bytes))
+            ctx.add(cmd.free(16 + 2 * (r + half), cnt=1))
+    for k in range(steps + 1, logn + 1):
+        ctx.add(cmd.pack_trace(16, 64, (1 << k) + 1, keys[k], limb_bytes))
+    ctx.add(cmd.store(16, output_addr, logn, cnt=1, stride=limb_bytes))
+    job = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(job.record, timeout=1500000)
+    bench.line("measure 0")
+    bench.compare([(output_addr, 2 * limb_bytes)])
+
+    # The model's result must decrypt to m_j q / 8 on the sample coefficients and to zero elsewhere.
+    result = bench.data.read_words(output_addr, 2 * degree).reshape(2, degree)
+    expected = np.zeros(degree, dtype=np.uint64)
+    for j in range(count):
+        expected[j * degree // count] = int(messages[j]) * scale * degree % q
+    error = _check_phase("packing", tfhe.rlwe_phase(result[0], result[1], secret, q), expected, q)
+    print(f"peak {job.peak} pages, {len(job.descriptors)} descriptors, decryption error {error} "
+          f"of {q // 16}")
+    _finish(bench, ctx, job_number)
