@@ -355,7 +355,8 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - ``PACK`` of 8 LWE samples at N = 1,024 and of 4 at N = 2,048 (l = 3, base 2^8): one
        conversion, the merges of every level and the trace steps down to the subring, STORE. The
        model's ciphertext decrypts to N times each sample's phase on its coefficient and to zero
-       elsewhere. The test prints the cycles from doorbell to completion record.
+       elsewhere. The test prints the cycles from doorbell to completion record, which were 84,539
+       at N = 1,024 and 142,616 at N = 2,048.
      - Verilator
    * - ``top_rescale_1024``, ``top_rescale_4096``
      - 16, 512 and 16, 1,024
