@@ -37,7 +37,8 @@ memory whatever order it issues them in.
      - the address map of the top-level bench, context programming, rings, records, scripts and
        expected images
    * - ``tfhe``
-     - RLWE encryption and RGSW key rows for the external product, CMUX and blind rotation
+     - RLWE encryption, RGSW key rows for the external product, CMUX and blind rotation, and the
+       automorphism keys of ``PACK``
    * - ``ckks``
      - CKKS encoding through the canonical embedding, RNS encryption and decryption, rescale and
        centred lift computed directly on the integers, the rescale and raise key tables, and the
@@ -61,10 +62,13 @@ The model is checked by ``python3 dv/model/selftest.py`` before it is trusted:
 - the external product of an RLWE encryption with an RGSW key decrypts to the expected message;
 - ``CMUX``, ``SAMPLE_EXTRACT``, ``BLIND_ROTATE`` and ``LWE_KEYSWITCH`` expand to the operation tables
   of their sections, ``MONO_SUB_INDIRECT`` takes its exponent from the named word modulo 2N, and
-  ``MAC_BROADCAST`` multiplies every lane by the named word.
+  ``MAC_BROADCAST`` multiplies every lane by the named word;
 - ``KEYSWITCH``, ``CMULT`` and ``ROTATE`` with digits of 1, 2 and 3 primes emit the
   micro-operation counts of their sections, read the key row of the last digit for prime 0 where
-  the key layout puts it, and write their output pairs over Q only.
+  the key layout puts it, and write their output pairs over Q only;
+- the three ``PACK`` sequences expand to the operation tables of the packing section, l = 1 and 9
+  fault with ``LMF_FAULT_PARAM``, and the packing recipe applied to phases alone leaves N times
+  each phase on its coefficient and zero elsewhere.
 
 Each top-level test of a TFHE command also decrypts the model's result before the block is held to
 it. Each test of a CKKS command first checks the model's result against the same operation done
@@ -332,6 +336,38 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        indices 0 to 2 and N - 2 and N - 1 in two commands to n = N / 4 (l = 3 at N = 1,024, l = 2
        at N = 2,048), STORE. The model's result decrypts under the small key to the body minus the
        switched part of the inner product. Needs ``MAC_BROADCAST``.
+     - Verilator
+   * - ``top_sample_extract_corner_1024``
+     - 16, 512
+     - ``SAMPLE_EXTRACT`` of sample 0 alone and of sample N - 1 alone, and the same two samples by raw
+       ``EXTRACT`` (the body limb as ``EXTRACT`` at 0 of ``EXTRACT`` at j); all four limbs of each,
+       equal between the two forms and decrypting in the model to the message coefficient
+     - Verilator
+   * - ``top_blind_rotate_corner_1024``
+     - 16, 512
+     - ``MONO_INDIRECT`` of an accumulator by a mask word of 2N - 1 with ``IMM`` bits set above
+       log2 N, STORE, then ``BLIND_ROTATE`` (l = 2) of indices 0 to 2 and 3 to 5 in two commands over
+       the exponents 0, N, 2N - 1, 2N (which acts as 0), 7 * 2N + 5 (which acts as 5) and 2N - 1
+       under a key bit of zero, STORE. Both stored accumulators decrypt in the model to the test
+       polynomial times the expected monomial. Needs ``MONO_INDIRECT`` and ``MONO_SUB_INDIRECT``.
+     - Verilator
+   * - ``top_bootstrap_1024``
+     - 16, 512
+     - a programmable bootstrap of one LWE sample with n = 16 and p = 4 through the job of the
+       programmable bootstrap section, with l = 2 and base 2^7 for both the blind rotation and the key
+       switching, STORE of the switched sample. The ring secret has 16 ones, because the 1 MB key
+       store cannot hold a dense key of N l rows, and every index whose key bit is zero reads one
+       shared encryption of zero with stride 0. The model's result decrypts to f(m). The test prints
+       the cycles from doorbell to completion record (``measure 0``). Needs ``MONO_INDIRECT``,
+       ``MONO_SUB_INDIRECT`` and ``MAC_BROADCAST``.
+     - Verilator
+   * - ``top_pack_1024``, ``top_pack_2048``
+     - 16, 512 and 16, 1,024
+     - ``PACK`` of 8 LWE samples at N = 1,024 and of 4 at N = 2,048 (l = 3, base 2^8): one
+       conversion, the merges of every level and the trace steps down to the subring, STORE. The
+       model's ciphertext decrypts to N times each sample's phase on its coefficient and to zero
+       elsewhere. The test prints the cycles from doorbell to completion record, which were 84,539
+       at N = 1,024 and 142,616 at N = 2,048.
      - Verilator
    * - ``top_rescale_1024``, ``top_rescale_4096``
      - 16, 512 and 16, 1,024
@@ -861,7 +897,7 @@ The following top-level tests have not landed:
   and TFHE stream;
 - an under-declared peak, and twiddle tables rewritten across two contexts;
 - error responses on ring bursts, and a full completion ring;
-- ``PACK``, a bootstrap, the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
+- the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
   by a job of another degree and other primes;
 - ``BCONV``, ``RDIV``, ``QREM``, ``SADD`` and ``SMUL`` as raw micro-operations at the top level.
 
