@@ -196,6 +196,7 @@
 #define LMF_OP_BCONV                0x16u
 #define LMF_OP_COPY                 0x17u
 #define LMF_OP_SADD                 0x18u
+#define LMF_OP_MAC_BROADCAST        0x19u
 #define LMF_OP_NTT_FWD              0x20u
 #define LMF_OP_NTT_INV              0x21u
 #define LMF_OP_AUTO_EVAL            0x30u
@@ -203,6 +204,8 @@
 #define LMF_OP_MONO                 0x32u
 #define LMF_OP_MONO_SUB             0x33u
 #define LMF_OP_EXTRACT              0x34u
+#define LMF_OP_MONO_INDIRECT        0x35u
+#define LMF_OP_MONO_SUB_INDIRECT    0x36u
 #define LMF_OP_DECOMP               0x40u
 #define LMF_OP_RDIV                 0x41u
 #define LMF_OP_QREM                 0x42u

@@ -89,6 +89,7 @@ module lmf_cmd_check #(
   wire use_src2;
   wire dst_run;
   wire src0_run;
+  wire src1_run;
   wire src2_run;
   wire use_imm;
   wire use_cnst;
@@ -107,6 +108,7 @@ module lmf_cmd_check #(
       .use_src2  (use_src2),
       .dst_run   (dst_run),
       .src0_run  (src0_run),
+      .src1_run  (src1_run),
       .src2_run  (src2_run),
       .use_imm   (use_imm),
       .use_cnst  (use_cnst),
@@ -136,7 +138,7 @@ module lmf_cmd_check #(
   wire [3:0] handle_bad;
 
   assign used = {use_src2, use_src1, use_src0, use_dst};
-  assign run  = {src2_run, 1'b1, src0_run, dst_run};
+  assign run  = {src2_run, src1_run, src0_run, dst_run};
 
   genvar slot;
   generate

@@ -10,7 +10,8 @@ module lmf_cmd_opdec (
     output reg                  use_src1,
     output reg                  use_src2,
     output reg                  dst_run,
-    output reg                  src0_run,    // SRC1 is always a run where used
+    output reg                  src0_run,
+    output reg                  src1_run,
     output reg                  src2_run,
     output reg                  use_imm,
     output reg                  use_cnst,
@@ -29,6 +30,7 @@ module lmf_cmd_opdec (
     use_src2   = 1'b0;
     dst_run    = 1'b1;
     src0_run   = 1'b1;
+    src1_run   = 1'b1;
     src2_run   = 1'b1;
     use_imm    = 1'b0;
     use_cnst   = 1'b0;
@@ -62,9 +64,20 @@ module lmf_cmd_opdec (
         use_cnst = 1'b1;
         bconv    = 1'b1;
       end
+      `LMF_OP_MAC_BROADCAST: begin
+        use_src1 = 1'b1;
+        use_src2 = 1'b1;
+        src0_run = 1'b0;
+        use_imm  = 1'b1;
+      end
       `LMF_OP_NTT_FWD, `LMF_OP_NTT_INV: twiddle = 1'b1;
       `LMF_OP_AUTO_EVAL, `LMF_OP_AUTO_COEF, `LMF_OP_MONO, `LMF_OP_MONO_SUB, `LMF_OP_RDIV:
       use_imm = 1'b1;
+      `LMF_OP_MONO_INDIRECT, `LMF_OP_MONO_SUB_INDIRECT: begin
+        use_src1 = 1'b1;
+        src1_run = 1'b0;
+        use_imm  = 1'b1;
+      end
       `LMF_OP_EXTRACT: begin
         dst_run  = 1'b0;
         src0_run = 1'b0;

@@ -103,6 +103,7 @@
 `define LMF_OP_BCONV        8'h16  // dst = src2 + src0 * cnst * R^-1, src0 of another prime
 `define LMF_OP_COPY         8'h17  // dst = src0
 `define LMF_OP_SADD         8'h18  // dst = src0 + cnst
+`define LMF_OP_MAC_BROADCAST 8'h19  // dst = src2 + w * src1 * R^-1, w word imm mod N of src0
 
 // NTT unit
 `define LMF_OP_NTT_FWD      8'h20
@@ -114,6 +115,8 @@
 `define LMF_OP_MONO         8'h32  // dst = X^imm * src0
 `define LMF_OP_MONO_SUB     8'h33  // dst = X^imm * src0 - src0
 `define LMF_OP_EXTRACT      8'h34  // dst = LWE mask of sample imm of src0
+`define LMF_OP_MONO_INDIRECT 8'h35  // dst = X^e * src0, e word imm mod N of src1
+`define LMF_OP_MONO_SUB_INDIRECT 8'h36  // dst = X^e * src0 - src0
 
 // scaling and decomposition unit
 `define LMF_OP_DECOMP       8'h40  // dst..dst+levels-1 = signed gadget digits of src0

@@ -111,6 +111,17 @@ module lmf_mmu_bind #(
         shape[2] = RUN;
         shape[3] = RUN;
       end
+      `LMF_OP_MAC_BROADCAST: begin
+        shape[0] = ONE;
+        shape[1] = RUN;
+        shape[2] = RUN;
+        shape[3] = RUN;
+      end
+      `LMF_OP_MONO_INDIRECT, `LMF_OP_MONO_SUB_INDIRECT: begin
+        shape[0] = RUN;
+        shape[1] = ONE;
+        shape[3] = RUN;
+      end
       `LMF_OP_BCONV: begin
         shape[0] = ONE;
         shape[2] = ONE;

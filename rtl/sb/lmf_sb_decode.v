@@ -43,6 +43,7 @@ module lmf_sb_decode (
   wire free;
 
   reg single0;  // SRC0 names one handle
+  reg single1;
   reg single2;
   reg single_dst;
 
@@ -66,6 +67,7 @@ module lmf_sb_decode (
     read1      = 1'b1;
     read2      = 1'b1;
     single0    = 1'b0;
+    single1    = 1'b0;
     single2    = 1'b0;
     single_dst = 1'b0;
     case (unit)
@@ -83,6 +85,7 @@ module lmf_sb_decode (
             single2    = 1'b1;
             single_dst = 1'b1;
           end
+          `LMF_OP_MAC_BROADCAST:                 single0 = 1'b1;
           default:                               ;
         endcase
       end
@@ -99,6 +102,10 @@ module lmf_sb_decode (
           `LMF_OP_AUTO_EVAL, `LMF_OP_AUTO_COEF, `LMF_OP_MONO, `LMF_OP_MONO_SUB: begin
             read1 = 1'b0;
             read2 = 1'b0;
+          end
+          `LMF_OP_MONO_INDIRECT, `LMF_OP_MONO_SUB_INDIRECT: begin
+            read2   = 1'b0;
+            single1 = 1'b1;
           end
           `LMF_OP_EXTRACT: begin
             read1      = 1'b0;
@@ -164,7 +171,7 @@ module lmf_sb_decode (
   assign src2_lo = `LMF_UOP_SRC2(uop);
   assign dst_lo  = `LMF_UOP_DST(uop);
   assign src0_hi = {1'b0, src0_lo} + (single0 ? {(HANDLE_W + 1) {1'b0}} : run);
-  assign src1_hi = {1'b0, src1_lo} + run;
+  assign src1_hi = {1'b0, src1_lo} + (single1 ? {(HANDLE_W + 1) {1'b0}} : run);
   assign src2_hi = {1'b0, src2_lo} + (single2 ? {(HANDLE_W + 1) {1'b0}} : run);
   assign dst_hi  = {1'b0, dst_lo} + (single_dst ? {(HANDLE_W + 1) {1'b0}} : run);
 

@@ -21,8 +21,9 @@ DIRECT = {D_JOB_END, D_FENCE, D_FREE, D_LOAD, D_STORE, D_UOP}
 
 # micro-operation opcodes
 OP = dict(NOP=0x00, FENCE=0x01, FREE=0x02, JOB_END=0x03, ADD=0x10, SUB=0x11, NEG=0x12, MUL=0x13,
-          SMUL=0x14, MAC=0x15, BCONV=0x16, COPY=0x17, SADD=0x18, NTT_FWD=0x20, NTT_INV=0x21,
-          AUTO_EVAL=0x30, AUTO_COEF=0x31, MONO=0x32, MONO_SUB=0x33, EXTRACT=0x34, DECOMP=0x40,
+          SMUL=0x14, MAC=0x15, BCONV=0x16, COPY=0x17, SADD=0x18, MAC_BROADCAST=0x19,
+          NTT_FWD=0x20, NTT_INV=0x21, AUTO_EVAL=0x30, AUTO_COEF=0x31, MONO=0x32, MONO_SUB=0x33,
+          EXTRACT=0x34, MONO_INDIRECT=0x35, MONO_SUB_INDIRECT=0x36, DECOMP=0x40,
           RDIV=0x41, QREM=0x42, LOAD=0x50, STORE=0x51, KEY_LOAD=0x60)
 
 # fault codes
@@ -67,11 +68,14 @@ USE = {
     OP["NEG"]: use(), OP["COPY"]: use(),
     OP["SMUL"]: use(cnst=True), OP["SADD"]: use(cnst=True),
     OP["MAC"]: use(src1="run", src2="run"),
+    OP["MAC_BROADCAST"]: use(src0="one", src1="run", src2="run", imm=True),
     OP["BCONV"]: use(dst="one", src0="one", src2="one", imm=True, cnst=True, bconv=True),
     OP["NTT_FWD"]: use(twiddle=True), OP["NTT_INV"]: use(twiddle=True),
     OP["AUTO_EVAL"]: use(imm=True), OP["AUTO_COEF"]: use(imm=True), OP["MONO"]: use(imm=True),
     OP["MONO_SUB"]: use(imm=True), OP["RDIV"]: use(imm=True),
     OP["EXTRACT"]: use(dst="one", src0="one", imm=True),
+    OP["MONO_INDIRECT"]: use(src1="one", imm=True),
+    OP["MONO_SUB_INDIRECT"]: use(src1="one", imm=True),
     OP["DECOMP"]: use(src0="one", imm=True), OP["QREM"]: use(src0="one", imm=True),
     OP["LOAD"]: use(src0=None, host="read"), OP["KEY_LOAD"]: use(src0=None, host="read"),
     OP["STORE"]: use(dst=None, host="write"),
@@ -559,7 +563,7 @@ def main():
     for _ in range(3):
         script.add("D", "8", f"{words_to_int(late):0128x}")
     script.command(jobs[9], reference, proc_desc(D_CMULT, 0, [1, 2, 3]), F_OPCODE)
-    script.command(jobs[10], reference, direct_desc(D_UOP, op=0x19, logn=10, dst=1, src0=2),
+    script.command(jobs[10], reference, direct_desc(D_UOP, op=0x1A, logn=10, dst=1, src0=2),
                    F_OPCODE)
     script.command(jobs[11], reference, direct_desc(D_UOP, op=OP["ADD"], cnt=3, logn=10, dst=254,
                                                     src0=1, src1=2), F_HANDLE)
@@ -670,6 +674,33 @@ def main():
         uops, _ = script.command(job, reference, proc_desc(D_EXT_PRODUCT, 7, hb, job.read_base,
                                                            0x2000), F_NONE)
         assert uops == ext_product_direct(job, hb, job.read_base, 0x2000, 0)
+    script.add("G")
+
+    # INDIRECT AND BROADCAST OPERANDS
+    # SRC1 of the indirect monomials and SRC0 of MAC_BROADCAST name one handle, so they may sit at
+    # the top of the handle space under a run of eight limbs, while the other operands may not.
+    script.add("M", "50", "28")
+    job = job_for(5, logn=11, primes=3, base_log=6, levels=2)
+    for desc in (
+        direct_desc(D_UOP, op=OP["MONO_INDIRECT"], cnt=1, logn=11, pidx=2, dst=5, src0=7, src1=255,
+                    src2=9, cnst=3, imm=0x12345),
+        direct_desc(D_UOP, op=OP["MONO_SUB_INDIRECT"], cnt=7, logn=11, dst=10, src0=20, src1=3,
+                    imm=0xFFFFFFFF),
+        direct_desc(D_UOP, op=OP["MAC_BROADCAST"], cnt=7, logn=11, pidx=1, dst=10, src0=255,
+                    src1=30, src2=40, cnst=8, imm=4095),
+        direct_desc(D_UOP, op=OP["MAC_BROADCAST"], logn=11, dst=1, src0=2, src1=3, src2=1, imm=0),
+        direct_desc(D_JOB_END),
+    ):
+        script.command(job, reference, desc, F_NONE)
+    job = job_for(6, logn=10, primes=3, base_log=6, levels=2)
+    script.command(job, reference, direct_desc(D_UOP, op=OP["MAC_BROADCAST"], cnt=3, logn=10,
+                                               dst=1, src0=2, src1=253, src2=20), F_HANDLE)
+    job = job_for(7, logn=10, primes=3, base_log=6, levels=2)
+    script.command(job, reference, direct_desc(D_UOP, op=OP["MONO_SUB_INDIRECT"], cnt=3, logn=10,
+                                               dst=1, src0=253, src1=255), F_HANDLE)
+    job = job_for(2, logn=10, primes=3, base_log=6, levels=2)
+    script.command(job, reference, direct_desc(D_UOP, op=OP["MONO_INDIRECT"], logn=11, dst=1,
+                                               src0=2, src1=3), F_PARAM)
     script.add("G")
     script.save()
 
