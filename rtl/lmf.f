@@ -49,6 +49,7 @@ rtl/mmu/lmf_mmu_rsv.v
 rtl/mmu/lmf_mmu_top.v
 rtl/common/lmf_res127.v
 rtl/common/lmf_res_check.v
+rtl/common/lmf_word_fetch.v
 rtl/spm/lmf_spm_slice.v
 rtl/spm/lmf_spm_lane.v
 rtl/spm/lmf_spm_arb.v

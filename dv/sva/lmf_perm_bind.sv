@@ -76,3 +76,11 @@ bind lmf_perm_wbuf lmf_perm_wbuf_chk #(
     .spm_req_valid(spm_req_valid),
     .op_stop      (op_stop)
 );
+
+// The exponent fetch runs while the sequencers hold nothing.
+bind lmf_perm_top lmf_fetch_share_chk u_lmf_fetch_share_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fetch_holds(fetch_busy),
+    .other_holds(main_xlt_valid || main_rd_valid || xlt_busy || gen_busy)
+);

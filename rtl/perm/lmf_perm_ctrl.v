@@ -42,6 +42,16 @@ module lmf_perm_ctrl #(
     output wire [       $clog2(LANES)-1:0] op_a_lane,
     output wire [`LMF_PERM_ROW_W(LANES):0] op_a_row,
     output wire [               LANES-3:0] net_ctrl,
+    output wire                            op_poison,
+
+    // exponent word of the indirect monomials
+    output wire                   fetch_start,
+    output wire [           15:0] fetch_index,
+    input  wire                   fetch_done,
+    input  wire [`LMF_WORD_W-1:0] fetch_word,
+    input  wire                   fetch_poison,
+    input  wire                   fetch_residue_bad,
+    input  wire                   fetch_xlt_failed,
 
     // coefficient-form constants and lane accumulator setup
     output wire                         acc_clear,
@@ -74,13 +84,14 @@ module lmf_perm_ctrl #(
   localparam [STEP_W-1:0] NEWTON_STEPS = 2;
 
   // STATES
-  localparam [1:0] S_IDLE = 2'd0;
-  localparam [1:0] S_SETUP = 2'd1;
-  localparam [1:0] S_RUN = 2'd2;
-  localparam [1:0] S_DONE = 2'd3;
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_SETUP = 3'd1;
+  localparam [2:0] S_RUN = 3'd2;
+  localparam [2:0] S_DONE = 3'd3;
+  localparam [2:0] S_FETCH = 3'd4;
 
-  reg  [              1:0] state_reg;
-  reg  [              1:0] state_next;
+  reg  [              2:0] state_reg;
+  reg  [              2:0] state_next;
   reg  [       STEP_W-1:0] step_reg;
   reg                      iss_ready_reg;
   reg                      cpl_valid_reg;
@@ -92,6 +103,8 @@ module lmf_perm_ctrl #(
   reg  [   `LMF_CTX_W-1:0] ctx_reg;
   reg  [   `LMF_TAG_W-1:0] tag_reg;
   reg  [   `LMF_CNT_W-1:0] cnt_reg;
+  reg  [   `LMF_CNT_W-1:0] held_cnt_reg;
+  reg                      poison_reg;
   reg  [  `LMF_WORD_W-1:0] q_reg;
   reg                      eval_reg;
   reg                      coef_reg;
@@ -126,6 +139,12 @@ module lmf_perm_ctrl #(
   wire [  `LMF_LOGN_W-1:0] iss_logn;
   wire [  `LMF_WORD_W-1:0] iss_imm;
   wire                     iss_auto;
+  wire                     iss_indirect;
+  wire                     direct_start;
+  wire                     fetch_go;
+  wire                     load_imm;
+  wire [  `LMF_WORD_W-1:0] sel_imm;
+  wire [              2:0] sel_shift;
   wire                     iss_known;
   wire                     iss_valid_params;
   wire                     iss_killed;
@@ -143,9 +162,10 @@ module lmf_perm_ctrl #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Handles, MU, QINV, CNST, ADDR and STRIDE are not used by this unit. Only the low 17 bits of
-  // the immediate matter, and the upper bits of the shift and row count only for refused degrees.
+  // the immediate or exponent word matter, and the upper bits of the shift and row count only for refused degrees.
   wire [   `LMF_UOP_W-1:0] uop_unused = iss_uop;
   wire [  `LMF_WORD_W-1:0] imm_unused = iss_imm;
+  wire [  `LMF_WORD_W-1:0] sel_unused = sel_imm;
   wire [        IDX_W-1:0] k_unused = iss_k;
   wire [  `LMF_LOGN_W-1:0] shift_unused = iss_shift;
   wire [  `LMF_LOGN_W-1:0] rows_log_unused = iss_rows_log;
@@ -157,8 +177,9 @@ module lmf_perm_ctrl #(
   assign iss_logn = `LMF_UOP_LOGN(iss_uop);
   assign iss_imm = `LMF_UOP_IMM(iss_uop);
   assign iss_auto = (iss_op == `LMF_OP_AUTO_EVAL) || (iss_op == `LMF_OP_AUTO_COEF);
+  assign iss_indirect = (iss_op == `LMF_OP_MONO_INDIRECT) || (iss_op == `LMF_OP_MONO_SUB_INDIRECT);
   assign iss_known = iss_auto || (iss_op == `LMF_OP_MONO) || (iss_op == `LMF_OP_MONO_SUB)
-      || (iss_op == `LMF_OP_EXTRACT);
+      || (iss_op == `LMF_OP_EXTRACT) || iss_indirect;
   assign iss_valid_params = iss_known && (iss_logn >= LOGN_MIN) && (iss_logn <= LOGN_MAX)
       && !(iss_auto && !iss_imm[0]);
   assign iss_killed = kill_valid && (`LMF_UOP_CTX(iss_uop) == kill_ctx);
@@ -168,8 +189,18 @@ module lmf_perm_ctrl #(
   assign iss_shift = LOGN_MAX - iss_logn;
   assign iss_rows_log = iss_logn - LANE_LOG_BITS;
   assign iss_word_mask = 16'hffff >> iss_shift[2:0];
-  assign iss_k = iss_imm[IDX_W-1:0] & ({IDX_W{1'b1}} >> iss_shift[2:0]);
-  assign iss_k_scaled = iss_imm[IDX_W-1:0] << iss_shift[2:0];
+
+  // INDIRECT EXPONENT
+  // An indirect monomial reads its exponent word first. The immediate fields are then loaded from
+  // that word exactly as MONO loads them from IMM, and the sequencers start only after it.
+  assign direct_start = accept && iss_valid_params && !iss_killed && !iss_indirect;
+  assign fetch_go = (state_reg == S_FETCH) && fetch_done && !killed_reg && !fetch_xlt_failed
+      && !fetch_residue_bad;
+  assign load_imm = accept || fetch_go;
+  assign sel_imm = fetch_go ? fetch_word : iss_imm;
+  assign sel_shift = fetch_go ? shift_reg : iss_shift[2:0];
+  assign iss_k = sel_imm[IDX_W-1:0] & ({IDX_W{1'b1}} >> sel_shift);
+  assign iss_k_scaled = sel_imm[IDX_W-1:0] << sel_shift;
 
   // INVERSE OF K MODULO LANES
   // Two Newton steps x = x (2 - k x) from x = k are exact to 12 bits, since k k = 1 mod 8.
@@ -183,7 +214,13 @@ module lmf_perm_ctrl #(
     state_next = state_reg;
     case (state_reg)
       S_IDLE: begin
-        if (accept) state_next = (iss_valid_params && !iss_killed) ? S_SETUP : S_DONE;
+        if (accept) begin
+          if (!iss_valid_params || iss_killed) state_next = S_DONE;
+          else state_next = iss_indirect ? S_FETCH : S_SETUP;
+        end
+      end
+      S_FETCH: begin
+        if (fetch_done) state_next = fetch_go ? S_SETUP : S_DONE;
       end
       S_SETUP: begin
         if (step_reg == SETUP_LAST) state_next = S_RUN;
@@ -215,23 +252,32 @@ module lmf_perm_ctrl #(
     if (accept) begin
       ctx_reg <= `LMF_UOP_CTX(iss_uop);
       tag_reg <= iss_tag;
-      cnt_reg <= `LMF_UOP_CNT(iss_uop);
+      held_cnt_reg <= `LMF_UOP_CNT(iss_uop);
       q_reg <= `LMF_UOP_Q(iss_uop);
       eval_reg <= (iss_op == `LMF_OP_AUTO_EVAL);
       coef_reg <= (iss_op == `LMF_OP_AUTO_COEF);
-      mono_reg <= (iss_op == `LMF_OP_MONO) || (iss_op == `LMF_OP_MONO_SUB);
-      sub_reg <= (iss_op == `LMF_OP_MONO_SUB);
+      mono_reg <= (iss_op == `LMF_OP_MONO) || (iss_op == `LMF_OP_MONO_SUB) || iss_indirect;
+      sub_reg <= (iss_op == `LMF_OP_MONO_SUB) || (iss_op == `LMF_OP_MONO_SUB_INDIRECT);
       extract_reg <= (iss_op == `LMF_OP_EXTRACT);
       rows_log_reg <= iss_rows_log[3:0];
       shift_reg <= iss_shift[2:0];
-      imm_low_reg <= iss_imm[15:0] & iss_word_mask;
-      c0_reg <= iss_k[16:1] << iss_shift[2:0];
-      k_lane_reg <= iss_imm[LANE_LOG-1:0];
-      a_lane_reg <= iss_imm[LANE_LOG-1:0];
+    end
+    if (load_imm) begin
+      imm_low_reg <= sel_imm[15:0] & (16'hffff >> sel_shift);
+      c0_reg <= iss_k[16:1] << sel_shift;
+      k_lane_reg <= sel_imm[LANE_LOG-1:0];
+      a_lane_reg <= sel_imm[LANE_LOG-1:0];
       a_row_reg <= iss_k[IDX_W-1:LANE_LOG];
-      k_three_reg <= iss_imm[1];
+      k_three_reg <= sel_imm[1];
       row_step_reg <= iss_k_scaled << LANE_LOG;
     end
+  end
+
+  // The translation sequencer opens a limb whenever the count allows one, so an indirect operation
+  // sets its count only when its exponent is in.
+  always @(posedge clk) begin
+    if (direct_start) cnt_reg <= `LMF_UOP_CNT(iss_uop);
+    else if (fetch_go) cnt_reg <= held_cnt_reg;
   end
 
   always @(posedge clk) begin
@@ -263,9 +309,9 @@ module lmf_perm_ctrl #(
 
   // ACCUMULATOR SETUP
   always @(posedge clk) begin
-    if (accept) begin
+    if (load_imm) begin
       add_x_reg <= iss_k_scaled;
-      add_y_reg <= iss_imm[Y_W-1:0];
+      add_y_reg <= sel_imm[Y_W-1:0];
       bit_reg   <= LANE_ONE;
     end else if (state_reg == S_SETUP && step_reg != {STEP_W{1'b0}}) begin
       add_x_reg <= add_x_reg << 1;
@@ -281,16 +327,23 @@ module lmf_perm_ctrl #(
       uncorr_reg <= 1'b0;
       residue_reg <= 1'b0;
       xlt_failed_reg <= 1'b0;
+      poison_reg <= 1'b0;
     end else if (accept) begin
       killed_reg <= iss_killed;
       uncorr_reg <= !iss_valid_params;
       residue_reg <= 1'b0;
       xlt_failed_reg <= 1'b0;
+      poison_reg <= 1'b0;
     end else if (state_reg != S_IDLE) begin
       if (kill_valid && kill_ctx == ctx_reg) killed_reg <= 1'b1;
       if (err_uncorr || xlt_err) uncorr_reg <= 1'b1;
       if (xlt_err) xlt_failed_reg <= 1'b1;
       if (err_residue) residue_reg <= 1'b1;
+      if (state_reg == S_FETCH && fetch_done) begin
+        if (fetch_xlt_failed || fetch_poison) uncorr_reg <= 1'b1;
+        if (fetch_residue_bad) residue_reg <= 1'b1;
+        poison_reg <= fetch_poison;
+      end
     end
   end
 
@@ -331,7 +384,7 @@ module lmf_perm_ctrl #(
   assign cpl_status = cpl_status_reg;
   assign kill_ack = kill_ack_reg;
 
-  assign op_accept = accept && iss_valid_params && !iss_killed;
+  assign op_accept = direct_start || fetch_go;
   assign op_start = start_reg;
   assign op_stop = killed_reg || xlt_failed_reg;
   assign op_tag = tag_reg;
@@ -350,6 +403,9 @@ module lmf_perm_ctrl #(
   assign op_a_lane = a_lane_reg;
   assign op_a_row = a_row_reg;
   assign net_ctrl = net_ctrl_reg;
+  assign op_poison = poison_reg;
+  assign fetch_start = accept && iss_valid_params && !iss_killed && iss_indirect;
+  assign fetch_index = iss_imm[15:0] & iss_word_mask;
 
   assign acc_clear = (state_reg == S_SETUP) && (step_reg == {STEP_W{1'b0}});
   assign acc_step = (state_reg == S_SETUP) && (step_reg != {STEP_W{1'b0}})

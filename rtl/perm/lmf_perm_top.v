@@ -75,82 +75,112 @@ module lmf_perm_top #(
   /* verilator lint_on UNUSEDPARAM */
 
   // OPERATION
-  wire                    op_accept;
-  wire                    op_start;
-  wire                    op_stop;
-  wire [  `LMF_TAG_W-1:0] op_tag;
-  wire [       CNT_W-1:0] op_cnt;
-  wire [             3:0] op_rows_log;
-  wire [             2:0] op_shift;
-  wire                    op_eval;
-  wire                    op_coef;
-  wire                    op_mono;
-  wire                    op_sub;
-  wire                    op_extract;
-  wire [ `LMF_WORD_W-1:0] op_q;
-  wire [            15:0] op_imm_low;
-  wire [            15:0] op_c0;
-  wire [    LANE_LOG-1:0] op_kappa;
-  wire [    LANE_LOG-1:0] op_a_lane;
-  wire [         ROW_W:0] op_a_row;
-  wire [       LANES-3:0] net_ctrl;
-  wire                    acc_clear;
-  wire                    acc_step;
-  wire [    LANE_LOG-1:0] acc_bit;
-  wire [       IDX_W-1:0] acc_add_x;
-  wire [    LANE_LOG+1:0] acc_add_y;
-  wire                    op_k_three;
-  wire [     4*IDX_W-1:0] op_row_steps;
+  wire                        op_accept;
+  wire                        op_start;
+  wire                        op_stop;
+  wire [      `LMF_TAG_W-1:0] op_tag;
+  wire [           CNT_W-1:0] op_cnt;
+  wire [                 3:0] op_rows_log;
+  wire [                 2:0] op_shift;
+  wire                        op_eval;
+  wire                        op_coef;
+  wire                        op_mono;
+  wire                        op_sub;
+  wire                        op_extract;
+  wire [     `LMF_WORD_W-1:0] op_q;
+  wire [                15:0] op_imm_low;
+  wire [                15:0] op_c0;
+  wire [        LANE_LOG-1:0] op_kappa;
+  wire [        LANE_LOG-1:0] op_a_lane;
+  wire [             ROW_W:0] op_a_row;
+  wire [           LANES-3:0] net_ctrl;
+  wire                        acc_clear;
+  wire                        acc_step;
+  wire [        LANE_LOG-1:0] acc_bit;
+  wire [           IDX_W-1:0] acc_add_x;
+  wire [        LANE_LOG+1:0] acc_add_y;
+  wire                        op_k_three;
+  wire [         4*IDX_W-1:0] op_row_steps;
+  wire                        op_poison;
+
+  // EXPONENT FETCH
+  wire                        fetch_start;
+  wire [                15:0] fetch_index;
+  wire                        fetch_xlt_valid;
+  wire [`LMF_BLOCK_IDX_W-1:0] fetch_xlt_block;
+  wire                        fetch_rd_valid;
+  wire [     `LMF_BANK_W-1:0] fetch_rd_bank;
+  wire [     `LMF_PAGE_W-1:0] fetch_rd_page;
+  wire                        fetch_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          LANE_W-1:0] fetch_word;  // poison and residue come out checked
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        fetch_poison;
+  wire                        fetch_residue_bad;
+  wire                        fetch_xlt_failed;
+  wire                        fetch_busy;
+  wire                        main_xlt_valid;
+  wire [      `LMF_TAG_W-1:0] main_xlt_tag;
+  wire [     `LMF_OPND_W-1:0] main_xlt_opnd;
+  wire [      `LMF_CNT_W-1:0] main_xlt_limb;
+  wire [`LMF_BLOCK_IDX_W-1:0] main_xlt_block;
+  wire                        main_rd_valid;
+  wire [     `LMF_BANK_W-1:0] main_rd_bank;
+  wire [     `LMF_PAGE_W-1:0] main_rd_page;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        fetch_rd_want;  // the read port is idle while the exponent is fetched
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // STATUS
-  wire                    xlt_err;
-  wire                    xlt_busy;
-  wire                    gen_done;
-  wire                    gen_busy;
-  wire                    stage_busy;
-  wire                    comb_err;
-  wire                    comb_busy;
-  wire                    wbuf_uncorr;
-  wire                    wbuf_residue;
-  wire                    wbuf_busy;
+  wire                        xlt_err;
+  wire                        xlt_busy;
+  wire                        gen_done;
+  wire                        gen_busy;
+  wire                        stage_busy;
+  wire                        comb_err;
+  wire                        comb_busy;
+  wire                        wbuf_uncorr;
+  wire                        wbuf_residue;
+  wire                        wbuf_busy;
 
   // TABLES AND CREDITS
-  wire [             1:0] buf_ready;
-  wire [     2*CNT_W-1:0] buf_limb;
-  wire                    src_buf;
-  wire [      PIDX_W-1:0] src_idx;
-  wire [ `LMF_PAGE_W-1:0] src_page;
-  wire [     TABLE_W-1:0] dst_table;
-  wire [         CNT_W:0] gen_limb;
-  wire [             1:0] users_zero;
-  wire                    users_dec;
-  wire                    users_dec_parity;
-  wire                    credit_ok;
-  wire                    gen_credit_take;
-  wire                    stage_credit_take;
-  wire                    alloc_ok;
-  wire [             1:0] alloc_group;
-  wire                    alloc;
+  wire [                 1:0] buf_ready;
+  wire [         2*CNT_W-1:0] buf_limb;
+  wire                        src_buf;
+  wire [          PIDX_W-1:0] src_idx;
+  wire [     `LMF_PAGE_W-1:0] src_page;
+  wire [         TABLE_W-1:0] dst_table;
+  wire [             CNT_W:0] gen_limb;
+  wire [                 1:0] users_zero;
+  wire                        users_dec;
+  wire                        users_dec_parity;
+  wire                        credit_ok;
+  wire                        gen_credit_take;
+  wire                        stage_credit_take;
+  wire                        alloc_ok;
+  wire [                 1:0] alloc_group;
+  wire                        alloc;
 
   // DATAPATH
-  wire                    rd_arrive;
-  wire [      META_W-1:0] rd_meta;
-  wire                    front_valid;
-  wire [LANES*SLOT_W-1:0] front_lanes;
-  wire [      META_W-1:0] front_meta;
-  wire                    net_valid;
-  wire [LANES*SLOT_W-1:0] net_lanes;
-  wire [      META_W-1:0] net_meta;
-  wire [LANES*LANE_W-1:0] net_words;
-  wire [ LANES*TAG_W-1:0] net_tags;
-  wire                    rot_valid;
-  wire [LANES*LANE_W-1:0] rot_words;
-  wire [ LANES*TAG_W-1:0] rot_tags;
-  wire [      META_W-1:0] rot_meta;
-  wire                    comb_valid;
-  wire [LANES*LANE_W-1:0] comb_words;
-  wire [LANES*PIDX_W-1:0] comb_pidx;
-  wire [      META_W-1:0] comb_meta;
+  wire                        rd_arrive;
+  wire [          META_W-1:0] rd_meta;
+  wire                        front_valid;
+  wire [    LANES*SLOT_W-1:0] front_lanes;
+  wire [          META_W-1:0] front_meta;
+  wire                        net_valid;
+  wire [    LANES*SLOT_W-1:0] net_lanes;
+  wire [          META_W-1:0] net_meta;
+  wire [    LANES*LANE_W-1:0] net_words;
+  wire [     LANES*TAG_W-1:0] net_tags;
+  wire                        rot_valid;
+  wire [    LANES*LANE_W-1:0] rot_words;
+  wire [     LANES*TAG_W-1:0] rot_tags;
+  wire [          META_W-1:0] rot_meta;
+  wire                        comb_valid;
+  wire [    LANES*LANE_W-1:0] comb_words;
+  wire [    LANES*PIDX_W-1:0] comb_pidx;
+  wire [          META_W-1:0] comb_meta;
+  reg  [    LANES*LANE_W-1:0] write_words;
 
   // OPERATIONS
   lmf_perm_ctrl #(
@@ -187,6 +217,14 @@ module lmf_perm_top #(
       .op_a_lane(op_a_lane),
       .op_a_row(op_a_row),
       .net_ctrl(net_ctrl),
+      .op_poison(op_poison),
+      .fetch_start(fetch_start),
+      .fetch_index(fetch_index),
+      .fetch_done(fetch_done),
+      .fetch_word(fetch_word[`LMF_WORD_W-1:0]),
+      .fetch_poison(fetch_poison),
+      .fetch_residue_bad(fetch_residue_bad),
+      .fetch_xlt_failed(fetch_xlt_failed),
       .acc_clear(acc_clear),
       .acc_step(acc_step),
       .acc_bit(acc_bit),
@@ -200,6 +238,46 @@ module lmf_perm_top #(
       .gen_done(gen_done),
       .busy(xlt_busy || gen_busy || stage_busy || net_valid || rot_valid || comb_busy || wbuf_busy)
   );
+
+  // EXPONENT FETCH
+  // The exponent is read before the operation reaches the translation and read sequencers, so
+  // the fetch owns both ports while it runs.
+  lmf_word_fetch #(
+      .LANES(LANES)
+  ) u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (fetch_start),
+      .start_index(fetch_index),
+      .xlt_valid  (fetch_xlt_valid),
+      .xlt_ready  (xlt_req_ready),
+      .xlt_block  (fetch_xlt_block),
+      .xlt_answer (xlt_rsp_valid),
+      .xlt_pages  (xlt_rsp_pages),
+      .xlt_err    (xlt_rsp_err),
+      .rd_want    (fetch_rd_want),
+      .rd_go      (1'b1),
+      .rd_valid   (fetch_rd_valid),
+      .rd_ready   (spm_rd_req_ready),
+      .rd_bank    (fetch_rd_bank),
+      .rd_page    (fetch_rd_page),
+      .rd_data    (spm_rd_rsp_rdata),
+      .done       (fetch_done),
+      .word       (fetch_word),
+      .poison     (fetch_poison),
+      .residue_bad(fetch_residue_bad),
+      .xlt_failed (fetch_xlt_failed),
+      .busy       (fetch_busy)
+  );
+
+  assign xlt_req_valid = fetch_busy ? fetch_xlt_valid : main_xlt_valid;
+  assign xlt_req_tag = fetch_busy ? op_tag : main_xlt_tag;
+  assign xlt_req_opnd = fetch_busy ? `LMF_OPND_SRC1 : main_xlt_opnd;
+  assign xlt_req_limb = fetch_busy ? {`LMF_CNT_W{1'b0}} : main_xlt_limb;
+  assign xlt_req_block = fetch_busy ? fetch_xlt_block : main_xlt_block;
+  assign spm_rd_req_valid = fetch_busy ? fetch_rd_valid : main_rd_valid;
+  assign spm_rd_req_bank = fetch_busy ? fetch_rd_bank : main_rd_bank;
+  assign spm_rd_req_page = fetch_busy ? fetch_rd_page : main_rd_page;
 
   // TRANSLATION
   lmf_perm_xlt #(
@@ -215,15 +293,15 @@ module lmf_perm_top #(
       .op_extract   (op_extract),
       .gen_limb     (gen_limb),
       .users_zero   (users_zero),
-      .xlt_req_valid(xlt_req_valid),
-      .xlt_req_ready(xlt_req_ready),
-      .xlt_req_tag  (xlt_req_tag),
-      .xlt_req_opnd (xlt_req_opnd),
-      .xlt_req_limb (xlt_req_limb),
-      .xlt_req_block(xlt_req_block),
-      .xlt_rsp_valid(xlt_rsp_valid),
+      .xlt_req_valid(main_xlt_valid),
+      .xlt_req_ready(xlt_req_ready && !fetch_busy),
+      .xlt_req_tag  (main_xlt_tag),
+      .xlt_req_opnd (main_xlt_opnd),
+      .xlt_req_limb (main_xlt_limb),
+      .xlt_req_block(main_xlt_block),
+      .xlt_rsp_valid(xlt_rsp_valid && !fetch_busy),
       .xlt_rsp_pages(xlt_rsp_pages),
-      .xlt_rsp_err  (xlt_rsp_err),
+      .xlt_rsp_err  (xlt_rsp_err && !fetch_busy),
       .buf_ready    (buf_ready),
       .buf_limb     (buf_limb),
       .src_buf      (src_buf),
@@ -269,11 +347,11 @@ module lmf_perm_top #(
       .alloc_ok        (alloc_ok),
       .alloc_group     (alloc_group),
       .alloc           (alloc),
-      .spm_req_valid   (spm_rd_req_valid),
-      .spm_req_ready   (spm_rd_req_ready),
-      .spm_req_bank    (spm_rd_req_bank),
-      .spm_req_page    (spm_rd_req_page),
-      .spm_rsp_valid   (spm_rd_rsp_valid),
+      .spm_req_valid   (main_rd_valid),
+      .spm_req_ready   (spm_rd_req_ready && !fetch_busy),
+      .spm_req_bank    (main_rd_bank),
+      .spm_req_page    (main_rd_page),
+      .spm_rsp_valid   (spm_rd_rsp_valid && !fetch_busy),
       .rd_arrive       (rd_arrive),
       .rd_meta         (rd_meta),
       .gen_done        (gen_done),
@@ -379,6 +457,16 @@ module lmf_perm_top #(
       .busy     (comb_busy)
   );
 
+  // A poisoned exponent poisons every word the operation writes.
+  integer word;
+
+  always @* begin
+    write_words = comb_words;
+    for (word = 0; word < LANES; word = word + 1) begin
+      write_words[word*LANE_W+LANE_W-1] = comb_words[word*LANE_W+LANE_W-1] || op_poison;
+    end
+  end
+
   // WRITE SIDE
   lmf_perm_wbuf #(
       .LANES(LANES)
@@ -388,7 +476,7 @@ module lmf_perm_top #(
       .op_stop         (op_stop),
       .op_coef         (op_coef),
       .in_valid        (comb_valid),
-      .in_lanes        (comb_words),
+      .in_lanes        (write_words),
       .in_pidx         (comb_pidx),
       .in_meta         (comb_meta),
       .dst_table       (dst_table),

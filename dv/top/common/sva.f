@@ -1,2 +1,5 @@
 dv/sva/lmf_top_chk.sv
 dv/sva/lmf_top_bind.sv
+dv/sva/lmf_word_fetch_chk.sv
+dv/sva/lmf_fetch_share_chk.sv
+dv/sva/lmf_word_fetch_bind.sv

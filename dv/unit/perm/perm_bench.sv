@@ -33,6 +33,8 @@ module perm_bench #(
   localparam C_TIME = 14;
   localparam C_FILL = 15;
   localparam C_SUM = 16;
+  localparam C_CORRUPT = 17;
+  localparam C_ALLPOISON = 18;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -134,6 +136,7 @@ module perm_bench #(
   // =====================================================================
   bit [31:0] mem_data[0:WORDS-1];
   bit mem_poison[0:WORDS-1];
+  bit mem_bad_residue[0:WORDS-1];
   int mem_writes[0:WORDS-1];
   bit page_open[0:MODEL_PAGES-1];  // destination pages of the running operation
 
@@ -188,7 +191,9 @@ module perm_bench #(
           index =
               mem_index(rd_pipe_addr[RD_LAT-2][`LMF_PAGE_W+1:2], rd_pipe_addr[RD_LAT-2][1:0], lane);
           row[lane*LANE_W+:LANE_W] = {
-            mem_poison[index], 7'(mem_data[index] % 127) ^ {6'd0, mem_poison[index]}, mem_data[index]
+            mem_poison[index],
+            7'(mem_data[index] % 127) ^ {6'd0, mem_poison[index] || mem_bad_residue[index]},
+            mem_data[index]
           };
         end
         rd_rsp_rdata <= row;
@@ -223,6 +228,7 @@ module perm_bench #(
           end
           mem_data[index] = wr_req_wdata[lane*LANE_W+:32];
           mem_poison[index] = wr_req_wdata[lane*LANE_W+39];
+          mem_bad_residue[index] = 1'b0;
           mem_writes[index] = mem_writes[index] + 1;
           writes_total = writes_total + 1;
           if (!wr_req_wdata[lane*LANE_W+39]
@@ -243,6 +249,7 @@ module perm_bench #(
   // TRANSLATION MODEL
   // =====================================================================
   integer op_src[0:31];
+  integer op_src1[0:31];
   integer op_dst[0:31];
   integer op_np[0:31];
   integer xlt_queue_time[0:XLT_DEPTH-1];
@@ -279,6 +286,13 @@ module perm_bench #(
         np = op_np[xlt_req_tag];
         case (xlt_req_opnd)
           `LMF_OPND_SRC0: base = op_src[xlt_req_tag];
+          `LMF_OPND_SRC1: begin
+            base = op_src1[xlt_req_tag];
+            if (xlt_req_limb != 0) begin
+              $display("FAIL translation of limb %0d of the exponent handle", xlt_req_limb);
+              errors = errors + 1;
+            end
+          end
           `LMF_OPND_DST:  base = op_dst[xlt_req_tag];
           default: begin
             base = 0;
@@ -437,6 +451,7 @@ module perm_bench #(
     for (word = 0; word < np * 4 * LANES; word = word + 1) begin
       mem_data[limb_word(base, np, word)]   = words[word];
       mem_poison[limb_word(base, np, word)] = 1'b0;
+      mem_bad_residue[limb_word(base, np, word)] = 1'b0;
     end
   endtask
 
@@ -490,6 +505,20 @@ module perm_bench #(
     for (word = 0; word < limbs * np * 4 * LANES; word = word + 1) begin
       mem_data[limb_word(base, np, word)]   = 32'hdeadbeef;
       mem_poison[limb_word(base, np, word)] = 1'b0;
+      mem_bad_residue[limb_word(base, np, word)] = 1'b0;
+    end
+  endtask
+
+  task automatic check_all_poison(input integer base, input integer np, input integer limbs);
+    integer word;
+    integer clean;
+    clean = 0;
+    for (word = 0; word < limbs * np * 4 * LANES; word = word + 1) begin
+      if (!mem_poison[limb_word(base, np, word)]) clean = clean + 1;
+    end
+    if (clean != 0) begin
+      $display("FAIL %0d of %0d destination words not poisoned", clean, limbs * np * 4 * LANES);
+      errors = errors + 1;
     end
   endtask
 
@@ -539,7 +568,8 @@ module perm_bench #(
 
   task automatic issue(input integer opcode, input integer logn, input integer cnt,
                        input integer ctx, input integer tag, input longint q, input longint imm,
-                       input integer src, input integer dst, input integer np, input integer retry);
+                       input integer src, input integer dst, input integer np, input integer retry,
+                       input integer src1);
     reg [`LMF_UOP_W-1:0] uop;
     integer page;
     uop = '0;
@@ -549,9 +579,11 @@ module perm_bench #(
     `LMF_UOP_LOGN(uop) = logn;
     `LMF_UOP_DST(uop) = 8'h40;
     `LMF_UOP_SRC0(uop) = 8'h20;
+    `LMF_UOP_SRC1(uop) = 8'h60;
     `LMF_UOP_Q(uop) = q[31:0];
     `LMF_UOP_IMM(uop) = imm[31:0];
     op_src[tag] = src;
+    op_src1[tag] = src1;
     op_dst[tag] = dst;
     op_np[tag] = np;
     for (page = 0; page < MODEL_PAGES; page = page + 1) begin
@@ -641,9 +673,9 @@ module perm_bench #(
           load_file(field[0], field[1], field[2]);
         end
         C_ISSUE: begin
-          for (index = 0; index < 11; index = index + 1) count = $fscanf(fd, "%d", field[index]);
+          for (index = 0; index < 12; index = index + 1) count = $fscanf(fd, "%d", field[index]);
           issue(field[0], field[1], field[2], field[3], field[4], field[5], field[6], field[7],
-                field[8], field[9], field[10]);
+                field[8], field[9], field[10], field[11]);
         end
         C_WAIT: begin
           count = $fscanf(fd, "%d %d", field[0], field[1]);
@@ -684,6 +716,14 @@ module perm_bench #(
         C_POISON: begin
           count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
           mem_poison[limb_word(field[0], field[1], field[2])] = 1'b1;
+        end
+        C_CORRUPT: begin
+          count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
+          mem_bad_residue[limb_word(field[0], field[1], field[2])] = 1'b1;
+        end
+        C_ALLPOISON: begin
+          count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
+          check_all_poison(field[0], field[1], field[2]);
         end
         C_CHECKPOISON: begin
           count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);

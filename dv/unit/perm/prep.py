@@ -10,18 +10,20 @@ import lmfmodel as model  # noqa: E402
 
 # Opcodes and completion codes of the micro-operation bus.
 AUTO_EVAL, AUTO_COEF, MONO, MONO_SUB, EXTRACT = 0x30, 0x31, 0x32, 0x33, 0x34
+MONO_INDIRECT, MONO_SUB_INDIRECT = 0x35, 0x36
 CLEAN, RESIDUE, UNCORR, ABORTED = 0, 1, 2, 4
 
 # Bench commands.
 END, LOAD, ISSUE, WAIT, CHECK, KILL, FAULT, IDLE = 0, 1, 2, 3, 4, 5, 6, 7
 POISON, CHECKPOISON, COUNT, CLEARCOUNT, STALL, RESET, TIME, FILL = 8, 9, 10, 11, 12, 13, 14, 15
-SUM = 16
+SUM, CORRUPT, ALLPOISON = 16, 17, 18
 
 # Fault kinds.
 FAULT_LANE, FAULT_WRITE, FAULT_XLT, FAULT_NET = 1, 2, 3, 4
 
 SRC_BASE = 0
 DST_BASE = 1024
+EXP_BASE = 512  # exponent limb of the indirect monomials, degrees up to 4,096
 
 
 class Script:
@@ -69,10 +71,11 @@ class Script:
         self.tag = (self.tag + 1) % 32
         return self.tag
 
-    def issue(self, opcode, n, cnt, imm, src=SRC_BASE, dst=DST_BASE, ctx=1, tag=None, retry=0):
+    def issue(self, opcode, n, cnt, imm, src=SRC_BASE, dst=DST_BASE, ctx=1, tag=None, retry=0,
+              src1=EXP_BASE):
         tag = self.next_tag() if tag is None else tag
         self.lines.append((ISSUE, opcode, n.bit_length() - 1, cnt, ctx, tag, self.q,
-                           imm & 0xFFFFFFFF, src, dst, self.pages(n), retry))
+                           imm & 0xFFFFFFFF, src, dst, self.pages(n), retry, src1))
         return tag
 
     def run(self, opcode, n, imm, limbs, expected, status=CLEAN, src=SRC_BASE, dst=DST_BASE,
@@ -292,6 +295,96 @@ def faults(script, rng, n, brief=False):
     script.add(COUNT, DST_BASE, script.pages(n), 1)
 
 
+def exponent_limb(rng, n, q, index, value):
+    """Random residues with the exponent word placed at index."""
+    limb = random_limb(rng, n, q)
+    limb[index] = value
+    return limb
+
+
+def indirect(script, rng, degrees, brief=False):
+    """Monomials whose exponent is word IMM mod N of the SRC1 limb, taken modulo 2N."""
+    q = script.q
+    lanes = script.lanes
+    for n in degrees:
+        values = [0, n, 2 * n - 1, 2 * n, q - 1, rng.randrange(q)]
+        positions = [0, n - 1, lanes - 1, lanes, rng.randrange(n)]
+        if brief:
+            values = [0, n, 2 * n - 1, q - 1]
+        for case, value in enumerate(values):
+            index = positions[case % len(positions)]
+            # IMM below N, at N and far above it select the same word
+            imm = index + (0, n, 0x5A5A0000 & ~(n - 1))[case % 3]
+            opcode = (MONO_INDIRECT, MONO_SUB_INDIRECT)[case % 2]
+            cnt = case % 3 if not brief else case % 2
+            limbs = [random_limb(rng, n, q) for _ in range(cnt + 1)]
+            script.load([exponent_limb(rng, n, q, index, value)], EXP_BASE)
+            power = value % (2 * n)
+            base = MONO if opcode == MONO_INDIRECT else MONO_SUB
+            script.run(opcode, n, imm, limbs, [expected(base, limb, power, q) for limb in limbs])
+
+    n = degrees[0]
+
+    # poisoned exponent: every written word poisoned, UNCORR
+    for opcode in (MONO_INDIRECT, MONO_SUB_INDIRECT):
+        index = rng.randrange(n)
+        limbs = [random_limb(rng, n, q) for _ in range(2)]
+        script.load(limbs, SRC_BASE)
+        script.load([exponent_limb(rng, n, q, index, rng.randrange(2 * n))], EXP_BASE)
+        script.add(POISON, EXP_BASE, script.pages(n), index)
+        script.add(FILL, DST_BASE, script.pages(n), 2)
+        tag = script.issue(opcode, n, 1, index + n)
+        script.add(WAIT, tag, UNCORR)
+        script.add(ALLPOISON, DST_BASE, script.pages(n), 2)
+
+    # exponent failing its carried residue: RESIDUE, then the reissue from clean data runs clean
+    index = rng.randrange(n)
+    value = rng.randrange(2 * n)
+    limb = random_limb(rng, n, q)
+    exponents = exponent_limb(rng, n, q, index, value)
+    script.load([limb], SRC_BASE)
+    script.load([exponents], EXP_BASE)
+    script.add(CORRUPT, EXP_BASE, script.pages(n), index)
+    tag = script.issue(MONO_SUB_INDIRECT, n, 0, index)
+    script.add(WAIT, tag, RESIDUE)
+    script.load([exponents], EXP_BASE)
+    script.add(FILL, DST_BASE, script.pages(n), 1)
+    script.add(CLEARCOUNT, DST_BASE, script.pages(n), 1)
+    script.issue(MONO_SUB_INDIRECT, n, 0, index, tag=tag, retry=1)
+    script.add(WAIT, tag, CLEAN)
+    script.check([expected(MONO_SUB, limb, value, q)], DST_BASE)
+    script.add(COUNT, DST_BASE, script.pages(n), 1)
+
+    # a residue error on another word of the exponent row does not matter
+    script.add(CORRUPT, EXP_BASE, script.pages(n), index ^ 1)
+    script.run(MONO_INDIRECT, n, index, [limb], [expected(MONO, limb, value, q)])
+
+    # translation error on the exponent
+    script.add(FAULT, FAULT_XLT, 0, 0, 0, 0)
+    tag = script.issue(MONO_INDIRECT, n, 1, 5)
+    script.add(WAIT, tag, UNCORR)
+
+    # kill while the exponent is fetched, and an indirect monomial of another context after it
+    script.add(KILL, 1, 2, 0)
+    tag = script.issue(MONO_SUB_INDIRECT, n, 1, index, ctx=1)
+    script.add(WAIT, tag, ABORTED)
+    script.add(IDLE, 4)
+    script.load([exponents], EXP_BASE)
+    tag = script.run(MONO_INDIRECT, n, index, [limb], [expected(MONO, limb, value, q)])
+
+    # back to back, each with its own exponent word
+    limb = random_limb(rng, n, q)
+    script.load([limb], SRC_BASE)
+    for _ in range(2 if brief else 4):
+        index = rng.randrange(n)
+        value = rng.randrange(q)
+        script.load([exponent_limb(rng, n, q, index, value)], EXP_BASE)
+        script.add(FILL, DST_BASE, script.pages(n), 1)
+        tag = script.issue(MONO_SUB_INDIRECT, n, 0, index)
+        script.add(WAIT, tag, CLEAN)
+        script.check([expected(MONO_SUB, limb, value % (2 * n), q)], DST_BASE)
+
+
 def timing(script, rng, n):
     script.add(STALL, 0, 0, 2)
     for opcode, imm in ((AUTO_EVAL, 2 * rng.randrange(n) + 1), (AUTO_COEF, 2 * rng.randrange(n) + 1),
@@ -309,6 +402,7 @@ def build_narrow(outdir, lanes=16):
     full = Script(outdir, "script", lanes, q)
     functional(full, rng, [1024, 2048, 4096], True, [8192, 16384, 32768, 65536])
     faults(full, rng, 2048)
+    indirect(full, random.Random(4), [1024, 2048, 4096])
     timing(full, rng, 4096)
     full.write()
 
@@ -316,6 +410,7 @@ def build_narrow(outdir, lanes=16):
     short = Script(outdir, "short", lanes, q)
     functional(short, rng, [1024], False, [], brief=True)
     faults(short, rng, 1024, brief=True)
+    indirect(short, random.Random(5), [1024], brief=True)
     short.write()
 
 

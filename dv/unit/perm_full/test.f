@@ -2,6 +2,7 @@
 +incdir+rtl/perm
 +incdir+dv/upset
 rtl/common/lmf_res127.v
+rtl/common/lmf_word_fetch.v
 rtl/common/lmf_modsub.v
 rtl/common/lmf_fifo.v
 rtl/common/lmf_ram_1r1w.v
