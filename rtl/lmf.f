@@ -78,6 +78,7 @@ rtl/mau/lmf_mau_banks.v
 rtl/mau/lmf_mau_stream.v
 rtl/mau/lmf_mau_lane.v
 rtl/mau/lmf_mau_slots.v
+rtl/mau/lmf_mau_bcast.v
 rtl/mau/lmf_mau_ctrl.v
 rtl/mau/lmf_mau_top.v
 rtl/common/lmf_modsub.v

@@ -27,3 +27,10 @@ bind lmf_mau_top lmf_mau_top_chk #(
     .slot_ready        (slot_ready),
     .slot_halt         (slot_halt)
 );
+
+bind lmf_mau_top lmf_fetch_share_chk u_lmf_fetch_share_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fetch_holds(bcast_rd_valid),
+    .other_holds(req_valid[1])
+);

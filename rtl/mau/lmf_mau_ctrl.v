@@ -11,7 +11,8 @@ module lmf_mau_ctrl #(
     input  wire                     iss_valid,
     output wire                     iss_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Handles, the low word of MU, IMM, ADDR, STRIDE and their residues are not needed here.
+    // Handles, the low word of MU, IMM above bit 15, ADDR, STRIDE and their residues are not
+    // needed here.
     input  wire [   `LMF_UOP_W-1:0] iss_uop,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [   `LMF_TAG_W-1:0] iss_tag,
@@ -32,6 +33,14 @@ module lmf_mau_ctrl #(
     output wire [`LMF_LOGN_W-1:0] new_rows_log,
     output wire [ `LMF_CNT_W-1:0] new_last_limb,
     output wire [ `LMF_TAG_W-1:0] new_tag,
+    output wire                   new_fetch,
+    output wire [           15:0] new_index,
+
+    // broadcast word, in place of the slot's constant
+    input wire                   word_valid,
+    input wire                   word_slot,
+    input wire [`LMF_WORD_W-1:0] word,
+    input wire [ `LMF_RES_W-1:0] word_res,
 
     // slots
     output wire [              1:0] slot_valid,
@@ -128,6 +137,7 @@ module lmf_mau_ctrl #(
   wire    [      LOGN_W-1:0] rows_log;
   wire                       supported;
   reg                        op_known;
+  reg                        op_broadcast;
   reg                        op_use_b;
   reg                        op_use_c;
   reg                        op_swap;
@@ -144,6 +154,7 @@ module lmf_mau_ctrl #(
   // in Montgomery form, and subtraction and negation multiply by its negative.
   always @* begin
     op_known   = 1'b1;
+    op_broadcast = 1'b0;
     op_use_b   = 1'b0;
     op_use_c   = 1'b0;
     op_swap    = 1'b0;
@@ -160,7 +171,7 @@ module lmf_mau_ctrl #(
         op_mul_sel = MUL_NEG_ONE;
         op_add_sel = ADD_A;
       end
-      `LMF_OP_NEG: op_mul_sel = MUL_NEG_ONE;
+      `LMF_OP_NEG:  op_mul_sel = MUL_NEG_ONE;
       `LMF_OP_MUL: begin
         op_use_b   = 1'b1;
         op_mul_sel = MUL_B;
@@ -177,9 +188,15 @@ module lmf_mau_ctrl #(
         op_mul_sel = MUL_CNST;
         op_add_sel = ADD_C;
       end
+      `LMF_OP_MAC_BROADCAST: begin
+        op_broadcast = 1'b1;
+        op_use_c     = 1'b1;
+        op_mul_sel   = MUL_CNST;
+        op_add_sel   = ADD_C;
+      end
       `LMF_OP_COPY: ;
       `LMF_OP_SADD: op_add_sel = ADD_CNST;
-      default: op_known = 1'b0;
+      default:      op_known = 1'b0;
     endcase
   end
 
@@ -227,6 +244,8 @@ module lmf_mau_ctrl #(
   assign new_rows_log = rows_log;
   assign new_last_limb = (op == `LMF_OP_BCONV) ? {CNT_W{1'b0}} : `LMF_UOP_CNT(iss_uop);
   assign new_tag = iss_tag;
+  assign new_fetch = op_broadcast && !accept_halt;
+  assign new_index = iss_uop[`LMF_UOP_IMM_LSB+:16] & ~(16'hffff << logn);
 
   always @(posedge clk) begin
     if (accept) begin
@@ -243,6 +262,10 @@ module lmf_mau_ctrl #(
       k_reg[accept_slot]         <= iss_uop[`LMF_UOP_MU_LSB+WORD_W+:WORD_W];
       cnst_reg[accept_slot]      <= `LMF_UOP_CNST(iss_uop);
       cnst_res_reg[accept_slot]  <= `LMF_UOP_CRES(iss_uop);
+    end
+    if (word_valid) begin
+      cnst_reg[word_slot]     <= word;
+      cnst_res_reg[word_slot] <= word_res;
     end
   end
 

@@ -95,6 +95,8 @@ module lmf_mau_top #(
   localparam [RESULT_COUNT_W-1:0] RESULT_LIMIT = RESULT_DEPTH;
   localparam [READ_COUNT_W-1:0] READ_ZERO = 0;
   localparam [RESULT_COUNT_W-1:0] RESULT_ZERO = 0;
+  localparam GROUP = (LANES < 16) ? LANES : 16;  // lanes per copy of the slot constants
+  localparam GROUPS = LANES / GROUP;
 
   // CONTROL
   wire new_valid;
@@ -104,6 +106,8 @@ module lmf_mau_top #(
   wire [LOGN_W-1:0] new_rows_log;
   wire [CNT_W-1:0] new_last_limb;
   wire [TAG_W-1:0] new_tag;
+  wire new_fetch;
+  wire [15:0] new_index;
   wire [1:0] slot_valid;
   wire slot_older;
   wire [1:0] slot_halt;
@@ -129,6 +133,29 @@ module lmf_mau_top #(
   reg [1:0] set_residue;
   reg [1:0] set_uncorr;
   reg [1:0] set_fatal;
+
+  // BROADCAST WORD
+  wire bcast_xlt_want;
+  wire [TAG_W-1:0] bcast_xlt_tag;
+  wire [`LMF_BLOCK_IDX_W-1:0] bcast_xlt_block;
+  wire bcast_rd_want;
+  wire bcast_rd_valid;
+  wire [BANK_W-1:0] bcast_rd_bank;
+  wire [PAGE_W-1:0] bcast_rd_page;
+  wire [1:0] bcast_pending;
+  wire [1:0] bcast_poison;
+  wire bcast_word_valid;
+  wire bcast_word_slot;
+  wire [WORD_W-1:0] bcast_word;
+  wire [RES_W-1:0] bcast_word_res;
+  wire [1:0] bcast_set_residue;
+  wire [1:0] bcast_set_fatal;
+  wire [1:0] slot_broadcast;
+  wire [1:0] slot_go;
+  wire stream0_alternate;
+  wire [STREAMS:0] arb_grant;
+  wire [STREAMS:0] arb_answer;
+  wire [STREAMS*`LMF_OPND_W-1:0] stream_opnd;
 
   // STREAMS
   wire [STREAMS-1:0] xlt_want;
@@ -192,6 +219,7 @@ module lmf_mau_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer stage;
+  integer group;
   integer stream;
   integer slot;
   genvar index;
@@ -220,6 +248,12 @@ module lmf_mau_top #(
       .new_rows_log    (new_rows_log),
       .new_last_limb   (new_last_limb),
       .new_tag         (new_tag),
+      .new_fetch       (new_fetch),
+      .new_index       (new_index),
+      .word_valid      (bcast_word_valid),
+      .word_slot       (bcast_word_slot),
+      .word            (bcast_word),
+      .word_res        (bcast_word_res),
       .slot_valid      (slot_valid),
       .slot_older      (slot_older),
       .slot_halt       (slot_halt),
@@ -262,49 +296,50 @@ module lmf_mau_top #(
           .CREDITS(READ_DEPTH),
           .EXTRA_W(1)
       ) u_stream (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .slot_valid    (slot_valid),
-          .slot_older    (slot_older),
-          .slot_halt     (slot_halt),
-          .slot_rows_log (slot_rows_log),
+          .clk(clk),
+          .rst_n(rst_n),
+          .slot_valid(slot_valid),
+          .slot_older(slot_older),
+          .slot_halt(slot_halt),
+          .slot_rows_log(slot_rows_log),
           .slot_last_limb(slot_last_limb),
-          .slot_fixed    (2'b00),
-          .slot_tag      (slot_tag),
-          .new_valid     (new_valid),
-          .new_slot      (new_slot),
-          .new_use       (new_use[index]),
-          .new_halt      (new_halt),
-          .new_rows_log  (new_rows_log),
-          .new_last_limb (new_last_limb),
-          .new_tag       (new_tag),
-          .xlt_want      (xlt_want[index]),
-          .xlt_urgent    (xlt_urgent[index]),
-          .xlt_tag       (xlt_want_tag[index*TAG_W+:TAG_W]),
-          .xlt_opnd      (xlt_want_opnd[index*`LMF_OPND_W+:`LMF_OPND_W]),
-          .xlt_limb      (xlt_want_limb[index*CNT_W+:CNT_W]),
-          .xlt_block     (xlt_want_block[index*`LMF_BLOCK_IDX_W+:`LMF_BLOCK_IDX_W]),
-          .xlt_grant     (xlt_grant[index]),
-          .xlt_answer    (xlt_answer[index]),
-          .xlt_pages     (xlt_rsp_pages),
-          .xlt_err       (xlt_rsp_err),
-          .raise_want    (raise_want[index]),
-          .raise_bank    (raise_bank[index*BANK_W+:BANK_W]),
-          .raise_allow   (raise_allow[index]),
-          .held          (held[index]),
-          .data_ok       ((index == WRITER) ? write_data_ok : 1'b0),
-          .release_row   (release_row[index]),
-          .req_valid     (req_valid[index]),
-          .req_ready     (req_ready[index]),
-          .req_bank      (req_bank[index*BANK_W+:BANK_W]),
-          .req_page      (req_page[index*PAGE_W+:PAGE_W]),
-          .granted       (granted[index]),
-          .back_valid    (back_valid[index]),
-          .back_tag      (back_tag[index*BACK_TAG_W+:BACK_TAG_W]),
-          .current       (stream_current[index]),
-          .fin           (stream_fin[index*SLOTS+:SLOTS]),
-          .busy          (stream_busy[index*SLOTS+:SLOTS]),
-          .xlt_fault     (xlt_fault[index]),
+          .slot_fixed(2'b00),
+          .slot_tag(slot_tag),
+          .new_valid(new_valid),
+          .new_slot(new_slot),
+          .new_use(new_use[index]),
+          .new_halt(new_halt),
+          .new_rows_log(new_rows_log),
+          .new_last_limb(new_last_limb),
+          .new_tag(new_tag),
+          .xlt_want(xlt_want[index]),
+          .xlt_urgent(xlt_urgent[index]),
+          .xlt_tag(xlt_want_tag[index*TAG_W+:TAG_W]),
+          .xlt_opnd(stream_opnd[index*`LMF_OPND_W+:`LMF_OPND_W]),
+          .xlt_limb(xlt_want_limb[index*CNT_W+:CNT_W]),
+          .xlt_block(xlt_want_block[index*`LMF_BLOCK_IDX_W+:`LMF_BLOCK_IDX_W]),
+          .xlt_grant(xlt_grant[index]),
+          .xlt_answer(xlt_answer[index]),
+          .xlt_pages(xlt_rsp_pages),
+          .xlt_err(xlt_rsp_err),
+          .raise_want(raise_want[index]),
+          .raise_bank(raise_bank[index*BANK_W+:BANK_W]),
+          .raise_allow   ((index == 1) ? (raise_allow[index] && !bcast_rd_want && !bcast_rd_valid)
+                                       : raise_allow[index]),
+          .held(held[index]),
+          .data_ok((index == WRITER) ? write_data_ok : 1'b0),
+          .release_row(release_row[index]),
+          .req_valid(req_valid[index]),
+          .req_ready((index == 1) ? (req_ready[index] && !bcast_rd_valid) : req_ready[index]),
+          .req_bank(req_bank[index*BANK_W+:BANK_W]),
+          .req_page(req_page[index*PAGE_W+:PAGE_W]),
+          .granted(granted[index]),
+          .back_valid(back_valid[index]),
+          .back_tag(back_tag[index*BACK_TAG_W+:BACK_TAG_W]),
+          .current(stream_current[index]),
+          .fin(stream_fin[index*SLOTS+:SLOTS]),
+          .busy(stream_busy[index*SLOTS+:SLOTS]),
+          .xlt_fault(xlt_fault[index]),
           .xlt_fault_slot(xlt_fault_slot[index])
       );
     end
@@ -312,19 +347,70 @@ module lmf_mau_top #(
 
   assign writer_slot = stream_current[WRITER];
 
+  // BROADCAST WORD
+  // MAC_BROADCAST streams SRC1 through the SRC0 stream, so its rows lead the lanes like those of
+  // every other opcode. A request of that stream is told apart by its tag.
+  assign stream0_alternate = (new_valid && new_fetch && (new_tag == xlt_want_tag[0+:TAG_W]))
+      || (slot_valid[0] && slot_broadcast[0] && (slot_tag[0+:TAG_W] == xlt_want_tag[0+:TAG_W]))
+      || (slot_valid[1] && slot_broadcast[1] && (slot_tag[TAG_W+:TAG_W] == xlt_want_tag[0+:TAG_W]));
+
+  assign xlt_want_opnd = {
+    stream_opnd[STREAMS*`LMF_OPND_W-1:`LMF_OPND_W],
+    stream0_alternate ? `LMF_OPND_SRC1 : stream_opnd[0+:`LMF_OPND_W]
+  };
+
+  lmf_mau_bcast #(
+      .LANES(LANES)
+  ) u_bcast (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .new_valid  (new_valid),
+      .new_slot   (new_slot),
+      .new_fetch  (new_fetch),
+      .new_index  (new_index),
+      .new_tag    (new_tag),
+      .xlt_want   (bcast_xlt_want),
+      .xlt_tag    (bcast_xlt_tag),
+      .xlt_block  (bcast_xlt_block),
+      .xlt_grant  (arb_grant[STREAMS]),
+      .xlt_answer (arb_answer[STREAMS]),
+      .xlt_pages  (xlt_rsp_pages),
+      .xlt_err    (xlt_rsp_err),
+      .rd_want    (bcast_rd_want),
+      .rd_go      (!held[1]),
+      .rd_valid   (bcast_rd_valid),
+      .rd_ready   (spm_rd1_req_ready),
+      .rd_bank    (bcast_rd_bank),
+      .rd_page    (bcast_rd_page),
+      .rd_data    (spm_rd1_rsp_rdata),
+      .broadcast  (slot_broadcast),
+      .pending    (bcast_pending),
+      .poison     (bcast_poison),
+      .word_valid (bcast_word_valid),
+      .word_slot  (bcast_word_slot),
+      .word       (bcast_word),
+      .word_res   (bcast_word_res),
+      .set_residue(bcast_set_residue),
+      .set_fatal  (bcast_set_fatal)
+  );
+
+  assign slot_go = slot_ready & ~bcast_pending;
+  assign xlt_grant = arb_grant[STREAMS-1:0];
+  assign xlt_answer = arb_answer[STREAMS-1:0];
+
   lmf_mau_xlt #(
-      .STREAMS(STREAMS)
+      .STREAMS(STREAMS + 1)
   ) u_xlt (
       .clk          (clk),
       .rst_n        (rst_n),
-      .want         (xlt_want),
-      .urgent       (xlt_urgent),
-      .want_tag     (xlt_want_tag),
-      .want_opnd    (xlt_want_opnd),
-      .want_limb    (xlt_want_limb),
-      .want_block   (xlt_want_block),
-      .grant        (xlt_grant),
-      .answer       (xlt_answer),
+      .want         ({bcast_xlt_want, xlt_want}),
+      .urgent       ({1'b1, xlt_urgent}),
+      .want_tag     ({bcast_xlt_tag, xlt_want_tag}),
+      .want_opnd    ({`LMF_OPND_SRC0, xlt_want_opnd}),
+      .want_limb    ({{`LMF_CNT_W{1'b0}}, xlt_want_limb}),
+      .want_block   ({bcast_xlt_block, xlt_want_block}),
+      .grant        (arb_grant),
+      .answer       (arb_answer),
       .xlt_req_valid(xlt_req_valid),
       .xlt_req_ready(xlt_req_ready),
       .xlt_req_tag  (xlt_req_tag),
@@ -349,10 +435,10 @@ module lmf_mau_top #(
   assign spm_rd0_req_write = 1'b0;
   assign spm_rd0_req_bank  = req_bank[0*BANK_W+:BANK_W];
   assign spm_rd0_req_page  = req_page[0*PAGE_W+:PAGE_W];
-  assign spm_rd1_req_valid = req_valid[1];
+  assign spm_rd1_req_valid = req_valid[1] || bcast_rd_valid;
   assign spm_rd1_req_write = 1'b0;
-  assign spm_rd1_req_bank  = req_bank[1*BANK_W+:BANK_W];
-  assign spm_rd1_req_page  = req_page[1*PAGE_W+:PAGE_W];
+  assign spm_rd1_req_bank  = bcast_rd_valid ? bcast_rd_bank : req_bank[1*BANK_W+:BANK_W];
+  assign spm_rd1_req_page  = bcast_rd_valid ? bcast_rd_page : req_page[1*PAGE_W+:PAGE_W];
   assign spm_rd2_req_valid = req_valid[2];
   assign spm_rd2_req_write = 1'b0;
   assign spm_rd2_req_bank  = req_bank[2*BANK_W+:BANK_W];
@@ -404,7 +490,7 @@ module lmf_mau_top #(
   // A row enters the lanes when every operand it needs is at the head of its buffer (or arriving
   // from the scratchpad) and the result queue has room for it.
   assign fire_slot = head_slot[0];
-  assign fire = head_valid[0] && !slot_halt[fire_slot] && slot_ready[fire_slot]
+  assign fire = head_valid[0] && !slot_halt[fire_slot] && slot_go[fire_slot]
       && (!slot_use_b[fire_slot] || (head_valid[1] && (head_slot[1] == fire_slot)))
       && (!slot_use_c[fire_slot] || (head_valid[2] && (head_slot[2] == fire_slot)))
       && (reserved_reg < RESULT_LIMIT);
@@ -413,35 +499,53 @@ module lmf_mau_top #(
   assign take[1] = (fire && slot_use_b[fire_slot]) || drop[1];
   assign take[2] = (fire && slot_use_c[fire_slot]) || drop[2];
 
+  // CONSTANT COPIES
+  // CNST and the broadcast word reach the lanes through one register per group of 16 lanes. A
+  // word only fires rows a cycle after it was written, so the copies are always current.
+  reg [2*WORD_W-1:0] cnst_copy_reg[0:GROUPS-1];
+  reg [2*RES_W-1:0] cnst_res_copy_reg[0:GROUPS-1];
+  reg [1:0] poison_copy_reg[0:GROUPS-1];
+
+  always @(posedge clk) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      cnst_copy_reg[group] <= slot_cnst;
+      cnst_res_copy_reg[group] <= slot_cnst_res;
+      poison_copy_reg[group] <= bcast_poison;
+    end
+  end
+
   // LANES
   wire [WORD_W-1:0] add_q = slot_q[row_slot_reg[LANE_LATENCY-2]*WORD_W+:WORD_W];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       lmf_mau_lane u_lane (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .in_valid      (fire),
-          .in_a          (head_data[(0*LANES+lane)*LANE_W+:LANE_W]),
-          .in_b          (head_data[(1*LANES+lane)*LANE_W+:LANE_W]),
-          .in_c          (head_data[(2*LANES+lane)*LANE_W+:LANE_W]),
-          .in_swap       (slot_swap[fire_slot]),
-          .in_mul_sel    (slot_mul_sel[fire_slot*MUL_SEL_W+:MUL_SEL_W]),
-          .in_add_sel    (slot_add_sel[fire_slot*ADD_SEL_W+:ADD_SEL_W]),
-          .in_use_b      (slot_use_b[fire_slot]),
-          .in_use_c      (slot_use_c[fire_slot]),
-          .in_q          (slot_q[fire_slot*WORD_W+:WORD_W]),
-          .in_qinv       (slot_qinv[fire_slot*WORD_W+:WORD_W]),
-          .in_cnst       (slot_cnst[fire_slot*WORD_W+:WORD_W]),
-          .in_cnst_res   (slot_cnst_res[fire_slot*RES_W+:RES_W]),
-          .in_one        (slot_one[fire_slot*WORD_W+:WORD_W]),
-          .in_one_res    (slot_one_res[fire_slot*RES_W+:RES_W]),
-          .in_neg_one    (slot_neg_one[fire_slot*WORD_W+:WORD_W]),
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(fire),
+          .in_a({
+            head_data[(0*LANES+lane)*LANE_W+LANE_W-1] || poison_copy_reg[lane/GROUP][fire_slot],
+            head_data[(0*LANES+lane)*LANE_W+:LANE_W-1]
+          }),
+          .in_b(head_data[(1*LANES+lane)*LANE_W+:LANE_W]),
+          .in_c(head_data[(2*LANES+lane)*LANE_W+:LANE_W]),
+          .in_swap(slot_swap[fire_slot]),
+          .in_mul_sel(slot_mul_sel[fire_slot*MUL_SEL_W+:MUL_SEL_W]),
+          .in_add_sel(slot_add_sel[fire_slot*ADD_SEL_W+:ADD_SEL_W]),
+          .in_use_b(slot_use_b[fire_slot]),
+          .in_use_c(slot_use_c[fire_slot]),
+          .in_q(slot_q[fire_slot*WORD_W+:WORD_W]),
+          .in_qinv(slot_qinv[fire_slot*WORD_W+:WORD_W]),
+          .in_cnst(cnst_copy_reg[lane/GROUP][fire_slot*WORD_W+:WORD_W]),
+          .in_cnst_res(cnst_res_copy_reg[lane/GROUP][fire_slot*RES_W+:RES_W]),
+          .in_one(slot_one[fire_slot*WORD_W+:WORD_W]),
+          .in_one_res(slot_one_res[fire_slot*RES_W+:RES_W]),
+          .in_neg_one(slot_neg_one[fire_slot*WORD_W+:WORD_W]),
           .in_neg_one_res(slot_neg_one_res[fire_slot*RES_W+:RES_W]),
-          .add_q         (add_q),
-          .out_valid     (lane_valid[lane]),
-          .out_word      (lane_words[lane*LANE_W+:LANE_W]),
-          .out_err       (lane_err[lane])
+          .add_q(add_q),
+          .out_valid(lane_valid[lane]),
+          .out_word(lane_words[lane*LANE_W+:LANE_W]),
+          .out_err(lane_err[lane])
       );
 
       assign lane_poison[lane] = lane_words[lane*LANE_W+LANE_W-1];
@@ -507,12 +611,13 @@ module lmf_mau_top #(
 
   // SLOT STATUS
   always @* begin
-    set_residue = 2'b00;
+    set_residue = bcast_set_residue;
     set_uncorr  = 2'b00;
-    set_fatal   = 2'b00;
+    set_fatal   = bcast_set_fatal;
     for (slot = 0; slot < 2; slot = slot + 1) begin
       streams_fin[slot] = 1'b1;
-      busy[slot] = (result_slot_count[slot*RESULT_COUNT_W+:RESULT_COUNT_W] != RESULT_ZERO);
+      busy[slot] = (result_slot_count[slot*RESULT_COUNT_W+:RESULT_COUNT_W] != RESULT_ZERO)
+          || bcast_pending[slot];
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         streams_fin[slot] = streams_fin[slot] && stream_fin[stream*SLOTS+slot];
         busy[slot] = busy[slot] || stream_busy[stream*SLOTS+slot];

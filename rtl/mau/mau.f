@@ -1,6 +1,7 @@
 // top: lmf_mau_top
 +incdir+rtl/include
 rtl/common/lmf_res127.v
+rtl/common/lmf_word_fetch.v
 rtl/common/lmf_fifo.v
 rtl/common/lmf_modmul_lane.v
 rtl/common/lmf_modadd.v
@@ -11,5 +12,6 @@ rtl/mau/lmf_mau_banks.v
 rtl/mau/lmf_mau_stream.v
 rtl/mau/lmf_mau_lane.v
 rtl/mau/lmf_mau_slots.v
+rtl/mau/lmf_mau_bcast.v
 rtl/mau/lmf_mau_ctrl.v
 rtl/mau/lmf_mau_top.v

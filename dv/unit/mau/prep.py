@@ -20,7 +20,7 @@ LOST = 1 << 33  # limb file flag: poisoned word whose poison bit is lost at the 
 ST_CLEAN, ST_RESIDUE, ST_UNCORR, ST_BUSERR, ST_ABORTED = range(5)
 
 OPS = {"ADD": 0x10, "SUB": 0x11, "NEG": 0x12, "MUL": 0x13, "SMUL": 0x14, "MAC": 0x15,
-       "BCONV": 0x16, "COPY": 0x17, "SADD": 0x18}
+       "BCONV": 0x16, "COPY": 0x17, "SADD": 0x18, "MAC_BROADCAST": 0x19}
 
 
 def is_prime(n):
@@ -146,6 +146,22 @@ class Script:
         self.emit(C_ISSUE, tag, ctx, OPS[op], cnt, logn, dst, src0, src1, src2, p.q, p.qinv, p.mu,
                   cnst, imm, retry)
         return tag
+
+    def broadcast(self, p, logn, dst, src0, src1, src2, cnt, imm):
+        """MAC_BROADCAST: word imm mod N of src0 times every word of src1, added to src2."""
+        w = self.limbs[src0][imm % (1 << logn)]
+        poisoned = bool(w & POISON)
+        for limb in range(cnt + 1):
+            self.handle(dst + limb, logn)
+            b = self.limbs[src1 + limb]
+            c = self.limbs[src2 + limb]
+            out = []
+            for i in range(1 << logn):
+                poison = poisoned or bool((b[i] | c[i]) & POISON)
+                value = (c[i] % R + mont_mul(b[i] % R, w % R, p.q)) % p.q
+                out.append(value | (POISON if poison else 0))
+            self.limbs[dst + limb] = out
+        return cnt + 1, poisoned
 
     def model(self, op, p, logn, dst, src0, src1=0, src2=0, cnt=0, cnst=0):
         """Expected destination limbs of a clean run; also tells whether any lane is poisoned."""
@@ -380,7 +396,105 @@ def unit_script(outdir, name, full):
         s.run("SUB", p, logn, 172, 3, 4)
     s.emit(C_STALL, 0, 0, 1)
     s.run("MUL", p, logn, 173, 5, 6, cnt=1 if full else 0)
+
+    broadcast_cases(s, p, logn, full)
     s.save()
+
+
+def broadcast_cases(s, p, logn, full):
+    """MAC_BROADCAST: the word IMM mod N of SRC0 multiplies every lane of SRC1. Handles of the
+    earlier cases are reused, because the page pool is spent."""
+    n = 1 << logn
+    s.emit(C_STALL, 20, 20, 6)
+
+    def issue_broadcast(dst, w_handle, src1, src2, cnt, imm, status=ST_CLEAN, ctx=1):
+        limbs, poisoned = s.broadcast(p, logn, dst, w_handle, src1, src2, cnt, imm)
+        tag = s.issue("MAC_BROADCAST", p, logn, dst, w_handle, src1, src2, cnt=cnt, imm=imm,
+                      ctx=ctx)
+        return tag, limbs, (ST_UNCORR if poisoned else status)
+
+    def run_broadcast(dst, w_handle, src1, src2, cnt, imm, status=ST_CLEAN):
+        tag, limbs, expect = issue_broadcast(dst, w_handle, src1, src2, cnt, imm, status)
+        s.emit(C_WAIT, tag, expect)
+        for limb in range(limbs):
+            s.check(dst + limb)
+        return tag
+
+    # w of 0, 1, q - 1 and random values, IMM below N, at N and far above it
+    cases = [(0, 5), (p.q - 1, n - 1), (1, 0), (s.rng.randrange(p.q), n + 17),
+             (s.rng.randrange(p.q), 0x3C000000 | (LANES + 3)), (s.rng.randrange(p.q), LANES - 1)]
+    if not full:
+        cases = cases[:3] + cases[4:5]
+    for index, (value, imm) in enumerate(cases):
+        words = s.random_limb(logn, p.q, edges=False)
+        words[imm % n] = value
+        s.load(20, logn, words)
+        run_broadcast(100, 20, 0, 2, index % 3 if full else index % 2, imm)
+
+    # in flight with operations that read SRC1, and two broadcasts that wait for their words
+    words = s.random_limb(logn, p.q)
+    s.load(21, logn, words)
+    s.load(15, logn, s.random_limb(logn, p.q))
+    batch = [("MUL", 140, 0, 1, 0, 1), ("MAC_BROADCAST", 142, 21, 3, 4, 1),
+             ("MAC_BROADCAST", 144, 15, 5, 6, 0), ("MAC", 145, 0, 1, 2, 1),
+             ("MAC_BROADCAST", 160, 21, 0, 1, 1)]
+    tags = []
+    for op, dst, a, b, c, cnt in batch:
+        imm = s.rng.randrange(1 << 20)
+        if op == "MAC_BROADCAST":
+            tag, limbs, _ = issue_broadcast(dst, a, b, c, cnt, imm)
+        else:
+            limbs, _ = s.model(op, p, logn, dst, a, b, c, cnt)
+            tag = s.issue(op, p, logn, dst, a, b, c, cnt)
+        tags.append((tag, dst, limbs))
+    for tag, dst, limbs in tags:
+        s.emit(C_WAIT, tag, ST_CLEAN)
+        for limb in range(limbs):
+            s.check(dst + limb)
+
+    # accumulation in place, as the LWE key switching runs it
+    s.load(162, logn, s.random_limb(logn, p.q))
+    for step in range(3 if full else 2):
+        run_broadcast(162, 21, step, 162, 0, s.rng.randrange(n))
+
+    # poisoned w: every word written is poisoned and the status is UNCORR
+    words = s.random_limb(logn, p.q)
+    index = s.rng.randrange(n)
+    words[index] |= POISON
+    s.load(20, logn, words)
+    run_broadcast(163, 20, 0, 2, 1, index + n)
+
+    # w failing its carried residue: RESIDUE, then a clean reissue
+    words = s.random_limb(logn, p.q)
+    index = s.rng.randrange(n)
+    words[index] |= LOST
+    s.load(21, logn, words)
+    s.handle(165, logn)
+    tag = s.issue("MAC_BROADCAST", p, logn, 165, 21, 3, 4, imm=index)
+    s.emit(C_WAIT, tag, ST_RESIDUE)
+    words[index] &= ~LOST
+    s.load(21, logn, words)
+    s.broadcast(p, logn, 165, 21, 3, 4, 0, index)
+    s.issue("MAC_BROADCAST", p, logn, 165, 21, 3, 4, imm=index, tag=tag, retry=1)
+    s.emit(C_WAIT, tag, ST_CLEAN)
+    s.check(165)
+
+    # translation error on the first translation after the issue
+    s.handle(166, logn)
+    tag = s.issue("MAC_BROADCAST", p, logn, 166, 21, 3, 4, imm=9)
+    s.emit(C_XERR, 0)
+    s.emit(C_WAIT, tag, ST_UNCORR)
+
+    # kill while the word is fetched, with another context's broadcast beside it
+    s.handle(150, logn)
+    s.handle(151, logn)
+    killed = s.issue("MAC_BROADCAST", p, logn, 150, 21, 3, 4, cnt=1, imm=33, ctx=2)
+    other, limbs, _ = issue_broadcast(152, 15, 5, 6, 1, 77, ctx=3)
+    s.emit(C_KILL, 2, 2)
+    s.emit(C_WAIT, killed, ST_ABORTED)
+    s.emit(C_WAIT, other, ST_CLEAN)
+    s.check(152)
+    s.check(153)
 
 
 def target_script(outdir):

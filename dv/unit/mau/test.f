@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/upset
 rtl/common/lmf_res127.v
+rtl/common/lmf_word_fetch.v
 rtl/common/lmf_fifo.v
 rtl/common/lmf_modmul_lane.v
 rtl/common/lmf_modadd.v
@@ -11,6 +12,7 @@ rtl/mau/lmf_mau_banks.v
 rtl/mau/lmf_mau_stream.v
 rtl/mau/lmf_mau_lane.v
 rtl/mau/lmf_mau_slots.v
+rtl/mau/lmf_mau_bcast.v
 rtl/mau/lmf_mau_ctrl.v
 rtl/mau/lmf_mau_top.v
 dv/unit/mau/mau_bench.sv

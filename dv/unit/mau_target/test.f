@@ -5,6 +5,7 @@
 // This build binds no lane checkers, so the bench's upset tasks must not name them.
 +define+LMF_UPSET_NO_CHECKERS
 rtl/common/lmf_res127.v
+rtl/common/lmf_word_fetch.v
 rtl/common/lmf_fifo.v
 rtl/common/lmf_modmul_lane.v
 rtl/common/lmf_modadd.v
@@ -15,6 +16,7 @@ rtl/mau/lmf_mau_banks.v
 rtl/mau/lmf_mau_stream.v
 rtl/mau/lmf_mau_lane.v
 rtl/mau/lmf_mau_slots.v
+rtl/mau/lmf_mau_bcast.v
 rtl/mau/lmf_mau_ctrl.v
 rtl/mau/lmf_mau_top.v
 dv/unit/mau/mau_bench.sv
