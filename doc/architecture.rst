@@ -222,7 +222,8 @@ Limits
 - The scaling unit's setup registers for the digit offset, 2^(b*l) and B/2 hold their values for one
   cycle before their residues are formed.
 - ``ADDR``, ``STRIDE``, the permutation exponents and the monomial and sample indices are not
-  covered.
+  covered. This includes the exponent of an indirect monomial once it has passed its residue check
+  and left the fetch.
 - An upset that sets the poison bit of a good word faults the context with ``ST_UNCORR`` instead
   of a reissue.
 
@@ -263,6 +264,154 @@ expects ``ST_RESIDUE`` and is then reissued with ``iss_retry`` and checked again
 
 The short lists that Icarus runs for ``mau`` and ``scale`` keep one bit position of each target.
 The ``ntt`` short list has none of these cases, so they run in Verilator only.
+
+Words read ahead of a stream
+----------------------------
+
+``MONO_INDIRECT``, ``MONO_SUB_INDIRECT`` and ``MAC_BROADCAST`` need one scratchpad word before their
+rows can be formed: the exponent in the permutation unit, and the multiplier w in the MAU. Both units
+read it with one shared module, ``lmf_word_fetch``, which runs once per operation and not per limb.
+
+Word fetch
+~~~~~~~~~~
+
+The fetch takes the word index w (``IMM mod N``) and works in these steps, each ending in a register:
+
+1. a translation request for limb 0, block ``(w / LANES) / 32``, held until the port takes it
+2. the answer, from which page entry ``(w / LANES) / 4 mod 8`` is kept
+3. a read request for that page and bank ``(w / LANES) mod 4``, raised only when the owner of the port
+   allows it, and held until the port takes it
+4. the row, due ``LMF_SPM_RD_LATENCY`` cycles after the grant and counted by the fetch's own shift
+   register, from which each group of 16 lanes gives up its candidate word
+5. the word, picked among the groups
+6. the residue check of the word against its carried residue, skipped for a poisoned word
+
+A pick among 256 lanes is therefore two 16-input multiplexers with a register between them, and no path
+crosses the row. A translation error ends the fetch after step 2 with ``xlt_failed``. The fetch has no
+kill input. Every step is bounded, so a kill is honoured by the unit once the word is in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``start``, ``start_index``
+     - in
+     - 1, 16
+     - begin a fetch of word ``start_index`` of the limb, only while idle
+   * - ``xlt_valid``, ``xlt_ready``, ``xlt_block``
+     - out, in, out
+     - 1, 1, 7
+     - translation request, held until taken
+   * - ``xlt_answer``, ``xlt_pages``, ``xlt_err``
+     - in
+     - 1, 88, 1
+     - the answer to the fetch's own request
+   * - ``rd_want``, ``rd_go``
+     - out, in
+     - 1, 1
+     - the fetch wants the read port, and the port will be free in the next cycle
+   * - ``rd_valid``, ``rd_ready``, ``rd_bank``, ``rd_page``, ``rd_data``
+     - out, in, out, out, in
+     - 1, 1, 2, 11, ``LANES`` x 40
+     - read request, held until taken, and the port's read data
+   * - ``done``
+     - out
+     - 1
+     - one-cycle pulse, the result below is valid
+   * - ``word``, ``poison``, ``residue_bad``, ``xlt_failed``
+     - out
+     - 40, 1, 1, 1
+     - the word with its residue and poison bit, and the outcome
+   * - ``busy``
+     - out
+     - 1
+     - from ``start`` to ``done``
+
+Permutation unit
+~~~~~~~~~~~~~~~~
+
+The operation control accepts an indirect monomial into a fetch state instead of its setup state. The
+fetch owns the unit's translation and read ports while it runs. The translation and read sequencers
+are idle then, because they start only on the operation's own accept, which the control gives after
+the word is in. The immediate fields (the rotation, the row offset and the masked index) are then
+loaded from the word exactly as ``MONO`` loads them from ``IMM``, so the rows run as for ``MONO`` or
+``MONO_SUB``. Note that the limb count register is loaded at that point too, because the translation
+sequencer opens a new limb whenever the count allows one. Answers and read data that belong to the
+fetch are kept from the sequencers.
+
+A poisoned word sets one register that forces the poison bit of every word entering the write buffer,
+which then reports ``ST_UNCORR`` as for any poisoned word. A residue mismatch, a translation error or a
+kill ends the operation without rows. The fetch adds one translation and about ten cycles to the
+operation.
+
+MAU
+~~~
+
+``MAC_BROADCAST`` is decoded as ``MAC`` without operand b: the multiplier takes the slot's constant,
+and the addend is operand c. Its ``SRC1`` rows go through the stream that reads ``SRC0`` for every
+other opcode, so they lead the lanes as operand a and the unit's rule that rows fire in the order of
+operand a holds. That stream still names ``OPND_SRC0`` in its requests, and the top level rewrites the
+operand to ``OPND_SRC1`` when the request's tag belongs to a ``MAC_BROADCAST`` slot (or to the
+operation being accepted), since tags are unique among operations in the unit.
+
+The word is fetched by ``lmf_mau_bcast``, which keeps a pending flag, the index and the tag per slot
+and runs one fetch at a time. Its translation request is a fifth requester of the unit's translation
+arbiter and always counts as urgent. Its read uses ``SPM_P_MAU_RD1``, which a ``MAC_BROADCAST`` does
+not use for its own rows. The fetch asks for the port while the ``SRC1`` stream of the other slot holds
+no stalled request, and that stream may not raise a new one while the fetch wants or holds the port.
+The read data reaches the ``SRC1`` row buffer only through that stream's own grant count, so the
+fetch's row never enters it.
+
+The word and its residue are written into the slot's constant registers, where ``SMUL`` keeps
+``CNST``, and a pending slot may not fire rows and counts as busy, so it can neither start nor
+complete before its word is in. The broadcast to the lanes is the same path that carries ``CNST``
+and q: one register per slot, a two-way choice by the slot of the row, and the fan-out to every lane.
+A poisoned word sets the slot's poison flag, which is ORed into the poison bit of operand a at every
+lane, so every result word is poisoned and the lane outputs report ``ST_UNCORR``. A residue mismatch
+marks the slot with ``ST_RESIDUE``, and the multiplier's operand check fails on every row as well. A
+translation error halts the slot as any translation error does.
+
+Verification
+~~~~~~~~~~~~
+
+Expected values come from the reference model (``monomial_mul``) in the ``perm`` test and from the
+test's own Montgomery arithmetic in the ``mau`` test. The scratchpad models of both benches can send a
+word with its residue one off, which stands for an upset between the decoder and the fetch.
+``lmf_word_fetch_chk`` holds the fetch's handshakes, its single translation and read, and the order of
+its steps, and ``lmf_fetch_share_chk`` holds that a fetch and the streams never use a port together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``perm``
+     - both opcodes at N = 1,024, 2,048 and 4,096 with exponent words 0, N, 2N - 1, 2N, q - 1 and
+       random, at word indices 0, N - 1, ``LANES`` - 1, ``LANES`` and random, with ``IMM`` below N, at
+       N and above 2^30, runs of one to three limbs; a poisoned exponent (every word of two limbs
+       poisoned, ``ST_UNCORR``); an exponent with a bad residue (``ST_RESIDUE``, then a clean
+       reissue) and one with a bad residue on a neighbouring word (clean); a translation error on the
+       exponent; a kill during the fetch; back-to-back operations with their own exponents
+   * - ``mau``
+     - w of 0, 1, q - 1 and random, ``IMM`` below N, at N and above 2^29, runs of one to three limbs;
+       two ``MAC_BROADCAST`` in flight with ``MUL`` and ``MAC`` beside them; accumulation in place;
+       a poisoned w (``ST_UNCORR``, every word poisoned); a w with a bad residue (``ST_RESIDUE``,
+       then a clean reissue); a translation error; a kill during the fetch with another context's
+       ``MAC_BROADCAST`` running
+   * - ``cmd``
+     - decode of the three opcodes with ``SRC1`` or ``SRC0`` as one handle at the top of the handle
+       space, a run of eight limbs over the top (``LMF_FAULT_HANDLE``), a degree mismatch
+       (``LMF_FAULT_PARAM``)
+
+The Icarus lists of ``perm`` and ``mau`` keep a subset of these cases. At 16 lanes the pick has one
+group, so its second step is exercised by the ``word_fetch`` test, which runs the fetch at 256 and at
+16 lanes against its own translation and row models. It covers the first and last words of a row, a
+page, a block and the 65,536-word limb, 400 random indices with poisoned, residue-corrupted and clean
+words and translation errors, random stalls on both ports and a reset in mid-fetch. The 256-lane
+``perm_full`` test does not include the indirect cases.
 
 NTT unit
 --------
@@ -815,24 +964,25 @@ Unit tests
 Each test runs with ``dv/scripts/run_test.sh`` under Verilator 5.052 and Icarus 13, with the
 checkers on under Verilator. All pass in both.
 
-=========  ======================================================================================
-Test       Content
-=========  ======================================================================================
-res127     all values at widths 7 and 14; directed and 100,000 random words at widths 32, 33
-           and 64; 2,000 random words at 448 bits, all against ``%`` in the testbench; recheck
-           with matching residues and every single-bit upset
-secded     encoder against a reference built from the column rule; 2,000 words with every single
-           error; 200 words with all 741 double errors; 2,000 poisoned words alone and with each
-           of the 39 further flips
-fifo       register forms of depth 5 and 1, RAM form in flops and in macros (64 x 100); random
-           backpressure, fill, drain, full-rate streaming, reset in mid-traffic and from full
-rr_arb     N of 1, 3, 4 and 16 against a pointer model; sparse, dense, held and full request
-           patterns; reset in mid-traffic
-skid       random backpressure, stall, full-rate streaming, registered ``s_ready``, reset in
-           mid-traffic and from full
-ram        5 sp and 3 1r1w shapes (flops, the lane macro, tiled grids) against a reference
-           array, with the chosen macro, bank and slice counts checked
-=========  ======================================================================================
+==========  ======================================================================================
+Test        Content
+==========  ======================================================================================
+res127      all values at widths 7 and 14; directed and 100,000 random words at widths 32, 33
+            and 64; 2,000 random words at 448 bits, all against ``%`` in the testbench; recheck
+            with matching residues and every single-bit upset
+secded      encoder against a reference built from the column rule; 2,000 words with every single
+            error; 200 words with all 741 double errors; 2,000 poisoned words alone and with each
+            of the 39 further flips
+fifo        register forms of depth 5 and 1, RAM form in flops and in macros (64 x 100); random
+            backpressure, fill, drain, full-rate streaming, reset in mid-traffic and from full
+rr_arb      N of 1, 3, 4 and 16 against a pointer model; sparse, dense, held and full request
+            patterns; reset in mid-traffic
+skid        random backpressure, stall, full-rate streaming, registered ``s_ready``, reset in
+            mid-traffic and from full
+ram         5 sp and 3 1r1w shapes (flops, the lane macro, tiled grids) against a reference
+            array, with the chosen macro, bank and slice counts checked
+word_fetch  ``lmf_word_fetch`` at 256 and 16 lanes, described with the words read ahead of a stream
+==========  ======================================================================================
 
 Arithmetic lane
 ---------------

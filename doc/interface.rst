@@ -1645,15 +1645,15 @@ address and value, every directory word included, for software to write through 
    * - 7
      - ``EXT_PRODUCT``, TFHE external product for k = 1
    * - 8
-     - ``BLIND_ROTATE`` with l = 2 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
+     - ``BLIND_ROTATE`` with l = 2
    * - 9
-     - ``LWE_KEYSWITCH`` with l = 3 (needs ``MAC_BROADCAST``, not yet implemented)
+     - ``LWE_KEYSWITCH`` with l = 3
    * - 10
      - ``SAMPLE_EXTRACT``
    * - 12
-     - ``BLIND_ROTATE`` with l = 3 (needs ``MONO_SUB_INDIRECT``, not yet implemented)
+     - ``BLIND_ROTATE`` with l = 3
    * - 13
-     - ``LWE_KEYSWITCH`` with l = 2 (needs ``MAC_BROADCAST``, not yet implemented)
+     - ``LWE_KEYSWITCH`` with l = 2
    * - 14
      - ``MOD_LOWER`` as BFV modulus switching with rounding
    * - 11
@@ -1890,14 +1890,11 @@ scratch run is freed by two ``FREE`` operations.
    * - ``FREE``
      - h2 to h2 + 3 + 2l (two operations for l = 3)
 
-The block does not implement ``MONO_SUB_INDIRECT`` yet, so a ``BLIND_ROTATE`` descriptor faults with
-``LMF_FAULT_OPCODE`` at its first micro-operation.
-
-Indirect monomial multiplication (proposed, not yet implemented)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Indirect monomial multiplication
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The blind rotation needs a monomial exponent that is read from the scratchpad, because a_i is data.
-We propose two permutation-unit opcodes that take it from a word of a second source.
+Two permutation-unit opcodes take it from a word of a second source.
 
 .. list-table::
    :header-rows: 1
@@ -1925,9 +1922,6 @@ We propose two permutation-unit opcodes that take it from a word of a second sou
 - If the exponent word is poisoned, every word written is poisoned and the operation completes with
   the uncorrectable status. If the word fails its carried residue check, the operation completes
   with the retryable residue status.
-
-Until these opcodes exist, the expander treats them as unknown and faults with
-``LMF_FAULT_OPCODE``.
 
 LWE key switching
 ~~~~~~~~~~~~~~~~~
@@ -1985,15 +1979,11 @@ from the parameter block, whose levels must equal the sequence's l. The sequence
    * - ``FREE``
      - h2 to h2 + 2l - 1
 
-The block does not implement ``MAC_BROADCAST`` yet, so an ``LWE_KEYSWITCH`` descriptor faults with
-``LMF_FAULT_OPCODE`` at its first ``MAC_BROADCAST``, after the ``DECOMP`` and the first
-``KEY_LOAD`` have been dispatched.
-
-Broadcast multiply-accumulate (proposed, not yet implemented)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Broadcast multiply-accumulate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Key switching multiplies one digit by a whole key row, so one factor is a single scratchpad word
-that every lane needs. We propose one arithmetic opcode for it.
+that every lane needs. One arithmetic opcode serves it.
 
 .. list-table::
    :header-rows: 1
@@ -2015,8 +2005,6 @@ that every lane needs. We propose one arithmetic opcode for it.
 - A poisoned w poisons every word written, and the operation completes with the uncorrectable
   status. A w that fails its carried residue check completes it with the retryable residue status.
   The multiplier and adder checks are those of ``MAC``.
-
-Until the opcode exists, the expander treats it as unknown and faults with ``LMF_FAULT_OPCODE``.
 
 CKKS ciphertexts
 ~~~~~~~~~~~~~~~~

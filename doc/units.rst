@@ -177,6 +177,10 @@ size and N = 1,024). The reservation charge of a writer is its destination pages
      - ``SRC0``, ``SRC1``, ``SRC2``
      - ``DST``
      - none
+   * - ``MAC_BROADCAST``
+     - ``SRC0`` (one handle), ``SRC1``, ``SRC2``
+     - ``DST``
+     - none
    * - ``BCONV``
      - ``SRC0`` (one handle, of prime ``IMM[3:0]``), ``SRC2`` (one handle)
      - ``DST`` (one handle)
@@ -187,6 +191,10 @@ size and N = 1,024). The reservation charge of a writer is its destination pages
      - one limb per destination limb
    * - ``AUTO_EVAL``, ``AUTO_COEF``, ``MONO``, ``MONO_SUB``
      - ``SRC0``
+     - ``DST``
+     - none
+   * - ``MONO_INDIRECT``, ``MONO_SUB_INDIRECT``
+     - ``SRC0``, ``SRC1`` (one handle)
      - ``DST``
      - none
    * - ``EXTRACT``
@@ -821,29 +829,14 @@ end a micro-operation arrive through its completion and are reported by the scor
      - 32
      - detail for the error log (address bits, page or slot)
 
-Indirect monomial port behaviour (proposed, not yet implemented)
-----------------------------------------------------------------
+Indirect monomial port behaviour
+--------------------------------
 
 ``MONO_INDIRECT`` and ``MONO_SUB_INDIRECT`` (see the indirect monomial multiplication section of the
-interface specification) change the permutation unit's issue port only in what it reads first. No
-new port or field is needed, because the exponent's location travels in ``SRC1`` and ``IMM``.
-
-Operands of the two opcodes, in the terms of the operand table above:
-
-.. list-table::
-   :header-rows: 1
-
-   * - opcodes
-     - reads
-     - writes
-     - scratch
-   * - ``MONO_INDIRECT``, ``MONO_SUB_INDIRECT``
-     - ``SRC0``, ``SRC1`` (one handle)
-     - ``DST``
-     - none
-
-The scoreboard treats ``SRC1`` as a source for hazards and binding, and the memory manager checks its
-degree and prime index against the operation as for any source.
+interface specification) use the permutation unit's ports as they are. No new port or field is needed,
+because the exponent's location travels in ``SRC1`` and ``IMM``. The scoreboard treats ``SRC1`` as one
+source handle for hazards and binding, and the memory manager checks its degree and prime index
+against the operation as for any source.
 
 For an operation of degree N at ``LANES`` lanes, with w = ``IMM mod N``, the unit does the following
 before the first row of ``SRC0``:
@@ -853,37 +846,64 @@ before the first row of ``SRC0``:
 2. It reads that row on its read port, at page entry ``(w / LANES) / 4 mod 8`` of the block and bank
    ``(w / LANES) mod 4``.
 3. It takes lane ``w mod LANES`` of the returned row and keeps bits [log2 N : 0] as the exponent e.
-   A poison bit on that lane marks every word the operation writes as poison and makes it complete
-   with ``ST_UNCORR``. A mismatch between the word and its carried residue makes it complete with
-   ``ST_RESIDUE``.
 4. It runs the rows of ``SRC0`` exactly as ``MONO`` (``MONO_INDIRECT``) or ``MONO_SUB``
    (``MONO_SUB_INDIRECT``) with ``IMM`` = e.
 
-The exponent costs one translation and one row read per operation, not per limb. A reissue after
-``ST_RESIDUE`` reads the exponent again. A kill during steps 1 to 3 completes the operation with
-``ST_ABORTED`` like a kill at any other row.
-
-Broadcast multiply-accumulate port behaviour (proposed, not yet implemented)
-----------------------------------------------------------------------------
-
-``MAC_BROADCAST`` (see the broadcast multiply-accumulate section of the interface specification) is
-issued to the modular arithmetic unit on its existing port.
+No other translation or read of the operation is outstanding during steps 1 to 3. The outcomes of the
+exponent read are these:
 
 .. list-table::
    :header-rows: 1
 
-   * - opcodes
-     - reads
-     - writes
-     - scratch
-   * - ``MAC_BROADCAST``
-     - ``SRC0`` (one handle), ``SRC1``, ``SRC2``
-     - ``DST``
-     - none
+   * - exponent word
+     - rows of ``SRC0``
+     - completion
+   * - clean
+     - run with e
+     - by the rows
+   * - poison bit set
+     - run with e, every word written has its poison bit set
+     - ``ST_UNCORR``
+   * - residue differs from the word
+     - not run, nothing written
+     - ``ST_RESIDUE``
+   * - ``xlt_rsp_err`` on the exponent's translation
+     - not run, nothing written
+     - ``ST_UNCORR``
+   * - kill of the context before the word is in
+     - not run, nothing written
+     - ``ST_ABORTED``
 
-With w = ``IMM mod N``, the unit first translates ``OPND_SRC0`` limb 0, block ``(w / LANES) / 32``,
-reads row ``w / LANES`` and keeps lane ``w mod LANES`` with its residue and poison bit. It then runs
-the rows of ``SRC1`` and ``SRC2`` as ``MAC`` does, with w in place of the ``SRC0`` word in every
-lane. w can enter the lanes where ``SMUL`` takes ``CNST``, but it must keep its residue there, so that
-it is checked like any scratchpad word. This costs one translation and one row read per operation,
-and a reissue reads w again.
+The exponent costs one translation and one row read per operation, not per limb. A reissue after
+``ST_RESIDUE`` reads the exponent again.
+
+Broadcast multiply-accumulate port behaviour
+--------------------------------------------
+
+``MAC_BROADCAST`` (see the broadcast multiply-accumulate section of the interface specification) is
+issued to the modular arithmetic unit on its existing port, and uses the unit's ports as they are.
+
+With w = ``IMM mod N``, the unit translates ``OPND_SRC0`` limb 0, block ``(w / LANES) / 32``, reads
+row ``w / LANES`` on ``SPM_P_MAU_RD1`` and keeps lane ``w mod LANES`` with its residue and poison bit.
+The rows of ``SRC1`` are translated with ``OPND_SRC1`` and read on ``SPM_P_MAU_RD0``, and those of
+``SRC2`` on ``SPM_P_MAU_RD2`` as for ``MAC``. Rows of ``SRC1`` and ``SRC2`` can be read before w is
+in, but none enters the lanes until it is. w enters the lanes where ``SMUL`` takes ``CNST``, with its
+carried residue, so the multiplier's operand check covers it like any scratchpad word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word w
+     - completion
+   * - clean
+     - by the rows
+   * - poison bit set
+     - every word written has its poison bit set, ``ST_UNCORR``
+   * - residue differs from the word
+     - ``ST_RESIDUE``, the rows still run
+   * - ``xlt_rsp_err`` on the translation of w
+     - ``ST_UNCORR``, the rows stop as for any translation error
+
+This costs one translation and one row read per operation, and a reissue reads w again. The read of w
+shares ``SPM_P_MAU_RD1`` with the ``SRC1`` stream of the other operation slot, so it can delay one of
+that stream's rows by a cycle.

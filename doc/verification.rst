@@ -313,14 +313,14 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - 16, 512
      - LOAD of an accumulator and an LWE mask, ``RDIV`` of the mask to modulus 2N, ``BLIND_ROTATE``
        of indices 5 to 7 (l = 3) and 2,046 and 2,047 (l = 2), STORE. The model's accumulator
-       decrypts to the test polynomial times X^(sum of a_i s_i - b). Needs ``MONO_SUB_INDIRECT``.
+       decrypts to the test polynomial times X^(sum of a_i s_i - b).
      - Verilator
    * - ``top_lwe_keyswitch_1024``, ``top_lwe_keyswitch_2048``
      - 16, 512
      - LOAD of an LWE mask of dimension N and an accumulator holding the body, ``LWE_KEYSWITCH`` of
        indices 0 to 2 and N - 2 and N - 1 in two commands to n = N / 4 (l = 3 at N = 1,024, l = 2
        at N = 2,048), STORE. The model's result decrypts under the small key to the body minus the
-       switched part of the inner product. Needs ``MAC_BROADCAST``.
+       switched part of the inner product.
      - Verilator
    * - ``top_rescale_1024``, ``top_rescale_4096``
      - 16, 512 and 16, 1,024
