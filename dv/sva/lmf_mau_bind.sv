@@ -21,6 +21,7 @@ bind lmf_mau_top lmf_mau_top_chk #(
     .wr_wdata          (spm_wr_req_wdata),
     .rsp_valid         (rsp_valid),
     .back_valid        (back_valid[2:0]),
+    .extra_grant       ({1'b0, bcast_rd_valid && spm_rd1_req_ready, 1'b0}),
     .reserved          (reserved_reg),
     .fire              (fire),
     .fire_slot         (fire_slot),

@@ -24,6 +24,7 @@ module lmf_mau_top_chk #(
     input wire [LANES*`LMF_LANE_W-1:0] wr_wdata,
     input wire [                2:0] rsp_valid,
     input wire [                2:0] back_valid,
+    input wire [                2:0] extra_grant,  // reads of the port that no stream made
     input wire [RESULT_COUNT_W-1:0]  reserved,
     input wire                       fire,
     input wire                       fire_slot,
@@ -31,11 +32,24 @@ module lmf_mau_top_chk #(
     input wire [                1:0] slot_halt
 );
 
+  localparam RD_LAT = `LMF_SPM_RD_LATENCY;
+
   reg running;
+  reg [2:0] extra_line[0:RD_LAT-1];
+  integer stage;
 
   always @(posedge clk) begin
     if (!rst_n) running <= 1'b0;
     else running <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < RD_LAT; stage = stage + 1) extra_line[stage] <= 3'b000;
+    end else begin
+      extra_line[0] <= extra_grant;
+      for (stage = 1; stage < RD_LAT; stage = stage + 1) extra_line[stage] <= extra_line[stage-1];
+    end
   end
 
   // HANDSHAKES
@@ -56,7 +70,8 @@ module lmf_mau_top_chk #(
     end
     for (port = 0; port < 3; port = port + 1) begin : g_read
       a_read_due :
-      assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] == back_valid[port]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rsp_valid[port] == (back_valid[port] || extra_line[RD_LAT-1][port]));
     end
   endgenerate
 

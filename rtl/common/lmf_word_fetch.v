@@ -1,4 +1,4 @@
-// Reads one word of a limb ahead of a streaming operation: a translation, a row read and a lane pick.
+// One word of a limb read ahead of a streaming operation.
 `include "lmf_defs.vh"
 
 module lmf_word_fetch #(
@@ -133,10 +133,11 @@ module lmf_word_fetch #(
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [31:0] lane_index = group * GROUP + {{(32 - GROUP_LOG) {1'b0}}, lane_reg[GROUP_LOG-1:0]};
+
       always @(posedge clk) begin
         if (state_reg == F_DATA && due_reg[RD_LAT-1]) begin
-          group_reg[group*LANE_W+:LANE_W] <=
-              rd_data[(group*GROUP+{{(32-GROUP_LOG){1'b0}}, lane_reg[GROUP_LOG-1:0]})*LANE_W+:LANE_W];
+          group_reg[group*LANE_W+:LANE_W] <= rd_data[lane_index*LANE_W+:LANE_W];
         end
       end
     end
