@@ -338,9 +338,9 @@ fetch owns the unit's translation and read ports while it runs. The translation 
 are idle then, because they start only on the operation's own accept, which the control gives after
 the word is in. The immediate fields (the rotation, the row offset and the masked index) are then
 loaded from the word exactly as ``MONO`` loads them from ``IMM``, so the rows run as for ``MONO`` or
-``MONO_SUB``. Note that the limb count register is loaded at that point too, because the translation
-sequencer opens a new limb whenever the count allows one. Answers and read data that belong to the
-fetch are kept from the sequencers.
+``MONO_SUB``. The translation sequencer goes inactive after its last limb and after a stop, because
+it would otherwise open a limb of the new operation as soon as its count allowed one, in the middle
+of the fetch. Answers and read data that belong to the fetch are kept from the sequencers.
 
 A poisoned word sets one register that forces the poison bit of every word entering the write buffer,
 which then reports ``ST_UNCORR`` as for any poisoned word. A residue mismatch, a translation error or a

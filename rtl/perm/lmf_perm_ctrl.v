@@ -103,7 +103,6 @@ module lmf_perm_ctrl #(
   reg  [   `LMF_CTX_W-1:0] ctx_reg;
   reg  [   `LMF_TAG_W-1:0] tag_reg;
   reg  [   `LMF_CNT_W-1:0] cnt_reg;
-  reg  [   `LMF_CNT_W-1:0] held_cnt_reg;
   reg                      poison_reg;
   reg  [  `LMF_WORD_W-1:0] q_reg;
   reg                      eval_reg;
@@ -162,7 +161,8 @@ module lmf_perm_ctrl #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Handles, MU, QINV, CNST, ADDR and STRIDE are not used by this unit. Only the low 17 bits of
-  // the immediate or exponent word matter, and the upper bits of the shift and row count only for refused degrees.
+  // the immediate or exponent word matter, and the upper bits of the shift and row count only for
+  // refused degrees.
   wire [   `LMF_UOP_W-1:0] uop_unused = iss_uop;
   wire [  `LMF_WORD_W-1:0] imm_unused = iss_imm;
   wire [  `LMF_WORD_W-1:0] sel_unused = sel_imm;
@@ -252,7 +252,7 @@ module lmf_perm_ctrl #(
     if (accept) begin
       ctx_reg <= `LMF_UOP_CTX(iss_uop);
       tag_reg <= iss_tag;
-      held_cnt_reg <= `LMF_UOP_CNT(iss_uop);
+      cnt_reg <= `LMF_UOP_CNT(iss_uop);
       q_reg <= `LMF_UOP_Q(iss_uop);
       eval_reg <= (iss_op == `LMF_OP_AUTO_EVAL);
       coef_reg <= (iss_op == `LMF_OP_AUTO_COEF);
@@ -271,13 +271,6 @@ module lmf_perm_ctrl #(
       k_three_reg <= sel_imm[1];
       row_step_reg <= iss_k_scaled << LANE_LOG;
     end
-  end
-
-  // The translation sequencer opens a limb whenever the count allows one, so an indirect operation
-  // sets its count only when its exponent is in.
-  always @(posedge clk) begin
-    if (direct_start) cnt_reg <= `LMF_UOP_CNT(iss_uop);
-    else if (fetch_go) cnt_reg <= held_cnt_reg;
   end
 
   always @(posedge clk) begin

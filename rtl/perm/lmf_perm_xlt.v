@@ -100,7 +100,8 @@ module lmf_perm_xlt #(
   integer                          page;
 
   // LIMB ORDER
-  // A buffer is refilled for limb i only after the read sequencer has left limb i - 2 and every
+  // The sequencer goes inactive after its last limb or a stop, so it opens nothing while the
+  // next operation fetches its exponent. A buffer is refilled for limb i only after the read sequencer has left limb i - 2 and every
   // row of that limb has passed its page lookups.
   assign last_block = (op_rows_log > BLOCK_ROWS_LOG)
       ? ((BLOCK_ONE << (op_rows_log - BLOCK_ROWS_LOG)) - BLOCK_ONE) : {BLOCK_W{1'b0}};
@@ -142,8 +143,10 @@ module lmf_perm_xlt #(
         end else begin
           limb_open_reg <= 1'b0;
           limb_reg <= limb_reg + 1'b1;
+          if (limb_reg == {1'b0, op_cnt}) active_reg <= 1'b0;
         end
       end else if (op_stop) begin
+        active_reg <= 1'b0;
         limb_open_reg <= 1'b0;
       end
 
