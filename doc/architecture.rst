@@ -344,8 +344,8 @@ of the fetch. Answers and read data that belong to the fetch are kept from the s
 
 A poisoned word sets one register that forces the poison bit of every word entering the write buffer,
 which then reports ``ST_UNCORR`` as for any poisoned word. A residue mismatch, a translation error or a
-kill ends the operation without rows. The fetch adds one translation and about ten cycles to the
-operation.
+kill ends the operation without rows. Ahead of its rows the operation waits for one translation
+round trip, one row read and three register steps. We have not measured this time on its own.
 
 MAU
 ~~~
@@ -367,9 +367,12 @@ fetch's row never enters it.
 
 The word and its residue are written into the slot's constant registers, where ``SMUL`` keeps
 ``CNST``, and a pending slot may not fire rows and counts as busy, so it can neither start nor
-complete before its word is in. The broadcast to the lanes is the same path that carries ``CNST``
-and q: one register per slot, a two-way choice by the slot of the row, and the fan-out to every lane.
-A poisoned word sets the slot's poison flag, which is ORed into the poison bit of operand a at every
+complete before its word is in. The constant, its residue and the slot's poison flag reach the lanes
+through one copy register per group of 16 lanes, which loads from the slot registers in every cycle,
+so no register drives more than 16 lanes. The pending flag stays set for one cycle after the word is
+written, so the copies hold it before the first row fires. The copies also carry ``CNST`` of
+``SMUL``, ``BCONV`` and ``SADD``, which the five-cycle setup covers. Note that q and the other slot
+fields still reach the lanes straight from the slot registers. A poisoned word sets the slot's poison flag, which is ORed into the poison bit of operand a at every
 lane, so every result word is poisoned and the lane outputs report ``ST_UNCORR``. A residue mismatch
 marks the slot with ``ST_RESIDUE``, and the multiplier's operand check fails on every row as well. A
 translation error halts the slot as any translation error does.
