@@ -49,6 +49,7 @@ rtl/mmu/lmf_mmu_rsv.v
 rtl/mmu/lmf_mmu_top.v
 rtl/common/lmf_res127.v
 rtl/common/lmf_res_check.v
+rtl/common/lmf_word_fetch.v
 rtl/spm/lmf_spm_slice.v
 rtl/spm/lmf_spm_lane.v
 rtl/spm/lmf_spm_arb.v
@@ -77,6 +78,7 @@ rtl/mau/lmf_mau_banks.v
 rtl/mau/lmf_mau_stream.v
 rtl/mau/lmf_mau_lane.v
 rtl/mau/lmf_mau_slots.v
+rtl/mau/lmf_mau_bcast.v
 rtl/mau/lmf_mau_ctrl.v
 rtl/mau/lmf_mau_top.v
 rtl/common/lmf_modsub.v
