@@ -94,7 +94,9 @@ Faults are injected only at unit boundaries of the unit boundaries note, with ``
 scratchpad write port, and the poison bit of one lane of a read response or of a write. The design has
 no switch for fault injection. An uncorrectable operand word is made with the poison bit, on the read
 response or on the write that stores it, because the testbench does not reach into the scratchpad
-macro models.
+macro models. The one stored-bit upset at the top is in a twiddle slot of the streamer: two bits of one
+word of a slot beat are inverted in the ``fakeram7_256x256`` model of that slot
+(``u_key.u_twid.g_slot[s].u_ram``).
 watchdog and the script interpreter. The harness is itself the top module. It is built once for each
 pair of sizes, and the test is chosen when the simulation starts, by ``+test=NAME`` and
 ``+casedir=DIR``. Every bus model shares ``rst_n`` with the block. The checker ``lmf_top_chk`` is bound
@@ -185,6 +187,18 @@ decimal.
        by more than ``PERCENT``
    * - ``scrub_clear``, ``scrub_check MIN``
      - counts the cycles with ``scrub_err_valid`` naming the page that ``poison load`` wrote
+   * - ``mark N kill_done TIMEOUT``
+     - stores in slot ``N`` the cycle of the first ``kill_done`` pulse after the last register write,
+       waiting for it
+   * - ``retire_skip CTX``, ``retire_rate NAME N WINDOW PERCENT``
+     - leaves one context out of the retire count, and compares the retire rate of the ``WINDOW``
+       cycles from slot ``N`` with that of the ``WINDOW`` cycles before it (see the page release
+       section). The test fails when the later rate is lower by more than ``PERCENT``.
+   * - ``twiddle_flip BEAT COUNT``, ``twiddle_check CONTEXTS``
+     - inverts bits 40 and 41 (bits 1 and 2 of word 1) of ``BEAT`` in a twiddle slot as the slot's
+       ``tw_slot_ready`` rises, for the next ``COUNT`` rises. The check wants ``CONTEXTS`` contexts
+       bound to the slot at the first flip, one NTT reissue per bound transform, and no reissue
+       elsewhere.
 
 Records are checked in every word except the cycle count. Fault records are also not checked in their
 descriptor count and ring index, because the specification leaves open how far a faulting job got.
@@ -461,6 +475,17 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - the same scenario run without and then with the fault: the other contexts take at most 1 %
        more cycles with the fault, results
      - Verilator
+   * - ``top_contain_twiddle_uncorr``
+     - 16, 2,048
+     - two contexts bound to one forward table slot with a double-bit error in it: each transform is
+       reissued once, the table is fetched once more, no context faults and both results match; both
+       then run again
+     - Verilator
+   * - ``top_contain_twiddle_uncorr_twice``
+     - 16, 2,048
+     - the same with the refill hit as well: both reissues fail and both contexts fault with
+       ``LMF_FAULT_TWIDDLE``; after the clear both run correctly
+     - Verilator
    * - ``top_contain_shared_fill``
      - 16, 2,048
      - two contexts whose transforms share one forward table fill, with key reads of 1,000 to 1,200
@@ -544,6 +569,27 @@ show as a second fill of the table. We count the bursts to the table with ``watc
 An error response on a fill completes each bound transform with ``ST_BUSERR``, which the scoreboard
 turns into ``LMF_FAULT_TWIDDLE`` for the NTT port, as the fault code table of the interface
 specification gives for an error response on a twiddle table fill.
+
+In ``top_contain_twiddle_uncorr`` (``twiddle_uncorr_case``) contexts 0 and 1 each load a limb and
+transform it forward with one prime and one table, and key reads take 600 to 700 cycles, so both
+transforms have asked for the table before its fill completes. As the slot's ``tw_slot_ready`` rises,
+the harness inverts two bits of word 1 of beat 1 of the slot, which is a double error for SECDED. The
+harness follows the bindings at the twiddle ports of the NTT unit and the streamer (a request joins
+the slot named by its ``tw_rsp_slot`` and leaves it at ``tw_release_valid``), and counts reissues on
+``ntt_iss_retry`` and ``ST_RESIDUE`` completions per context. Following the fault table of the
+interface specification, we expect both contexts bound at the flip, one reissue of each transform,
+one more fill of the table (two table bursts in all), no fault record and no error log entry, and both
+results equal to the model's. ``top_contain_twiddle_uncorr_twice`` flips the refill as well, so both
+reissues fail and both contexts must fault with ``LMF_FAULT_TWIDDLE``.
+
+We ran both in Verilator on their own. In ``top_contain_twiddle_uncorr`` both contexts were bound at
+the flip, each transform failed once and was reissued once, the table was read in two bursts and
+both results matched, in 10,990 cycles. In ``top_contain_twiddle_uncorr_twice`` both reissues failed
+on the flipped refill and both contexts faulted, but with ``LMF_FAULT_RESIDUE`` (0x01) in the record,
+``CTX_STATUS`` and the error log instead of ``LMF_FAULT_TWIDDLE`` (0x0D). The test is listed in
+``dv/known_failing.txt``. Note that the unit boundaries note reports an uncorrectable twiddle word as
+``ST_RESIDUE``, like a residue failure, so the scoreboard cannot tell the two apart from the
+completion status alone.
 
 In ``top_contain_poison_refill`` context 1 declares the whole scratchpad, so its LOADs are given the
 page that context 0 left with poison. The patrol report is seen at the ports only as the
@@ -783,9 +829,12 @@ their build takes most of an hour. Verilator took 293 s and 2.3 GB to write 426 
 ``top_target_ntt`` passed (4,692 cycles cold and 4,719 prefetched against 4,800), and
 ``top_target_mul`` gave the model's product in 296 cycles against 284.
 
+The tests ``top_contain_twiddle_uncorr`` and ``top_contain_twiddle_uncorr_twice`` came later and
+were not part of that run. They were run on their own, and their results are given in their section
+above.
+
 The following top-level tests have not landed:
 
-- an uncorrectable word in a twiddle slot shared by two contexts;
 - the fault campaign of 2,000 upsets on scratchpad outputs and multiplier lanes during a mixed CKKS
   and TFHE stream;
 - an under-declared peak, and twiddle tables rewritten across two contexts;

@@ -571,3 +571,67 @@ def mixed_case(outdir, contexts, seed):
     bench.line("idle data 16 4000")
     bench.save()
     print(f"{len(runs)} jobs on {contexts} contexts, peaks {[job.peak for _, job, _ in runs]}")
+
+
+# UNCORRECTABLE TWIDDLE WORD IN A SHARED SLOT
+# Contexts 0 and 1 use one prime and one table. The key master is slowed so that both transforms
+# are bound to the slot before its fill completes, and two bits of one word are flipped as the slot
+# turns ready. With reissue_fails the refill is flipped as well.
+def twiddle_uncorr_case(outdir, seed, reissue_fails):
+    lanes, pages, degree, logn = 16, 2048, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    bench.start()
+    bench.line("latency data 20 20")
+    bench.line("latency key 600 700")
+
+    q = m.ntt_primes(31, degree)[0]
+    prime = bench.prime(q, m.primitive_root_2n(q, degree), degree)
+    params = cmd.ParamSet(logn, [prime])
+    table = (prime.tw_fwd, prime.tw_fwd + b.BEAT_BYTES * b.table_beats(degree, lanes))
+    bursts = fill_bursts(prime.tw_fwd, b.table_beats(degree, lanes))
+    inputs = bench.put_limbs(bench.random_limbs(2, degree, q))
+    outputs = bench.buffer(4 * limb, output=True)
+    contexts = [bench.context(0), bench.context(1)]
+    code = cmd.FAULT["TWIDDLE"] if reissue_fails else None
+
+    def transform(ctx, number, slot, code=None):
+        ctx.begin(number, params)
+        ctx.add(cmd.load(0, inputs + ctx.index * limb, logn))
+        ctx.add(cmd.uop("NTT_FWD", dst=1, src0=0, logn=logn))
+        ctx.add(cmd.store(1, outputs + (2 * slot + ctx.index) * limb, logn))
+        return ctx.end(expect_code=code)
+
+    # BOTH TRANSFORMS ON THE FLIPPED SLOT
+    # Each transform fails once and is reissued, and the table is fetched again. A context faults
+    # only when its reissue fails too.
+    jobs = [transform(ctx, 0xD00 + ctx.index, 0, code) for ctx in contexts]
+    bench.line(f"watch key {table[0]:x} {table[1]:x}")
+    bench.line(f"twiddle_flip 1 {2 if reissue_fails else 1}")
+    for ctx in contexts:
+        ctx.doorbell()
+    for ctx, job in zip(contexts, jobs):
+        expected = ctx.fault_record(code, job) if reissue_fails else job.record
+        ctx.wait_record(expected, timeout=40000)
+    bench.line("twiddle_check 2")
+    bench.line(f"watch_count {2 * bursts}")
+    if reissue_fails:
+        for ctx in contexts:
+            bench.read(ctx.reg("CTX_STATUS"), b.STATE["FAULTED"] | code << 8, 0x1FFF07)
+            ctx.clear_fault()
+        bench.read(b.ERRLOG_STATUS, 2, 0x3F)
+    else:
+        bench.compare([(outputs, 2 * limb)])
+        for ctx in contexts:
+            bench.read(ctx.reg("CTX_STATUS"), b.STATE["IDLE"], 0xFF07)
+        bench.read(b.ERRLOG_STATUS, 0, 0x3F)
+
+    # BOTH CONTEXTS AGAIN
+    jobs = [transform(ctx, 0xD10 + ctx.index, 1) for ctx in contexts]
+    for ctx in contexts:
+        ctx.doorbell()
+    for ctx, job in zip(contexts, jobs):
+        ctx.wait_record(job.record, timeout=40000)
+    bench.compare([(outputs + 2 * limb, 2 * limb)])
+    bench.save()
+    print(f"table of {b.table_beats(degree, lanes)} beats in {bursts} bursts")

@@ -675,6 +675,204 @@ module lmf_top_harness #(
     end
   end
 
+  // RETIRES BY CONTEXT
+  // The retire port names only the window slot, so each slot is charged to the context of the
+  // micro-operation last issued from it. Entries that are never issued to a unit, such as JOB_END
+  // and FENCE, are not counted.
+  localparam int TAGS = 1 << `LMF_TAG_W;
+  localparam int RETIRE_LOG = 65536;
+  int     tag_ctx       [TAGS];
+  int     retire_skip = -1;
+  int     retire_count = 0;
+  longint retire_log    [RETIRE_LOG];
+  int     ntt_reissues  [`LMF_CTXS];
+  int     ntt_residues  [`LMF_CTXS];
+  longint kill_done_cycle = -1;
+
+  task automatic note_issue(input logic valid, input logic ready, input logic [`LMF_UOP_W-1:0] uop,
+                            input logic [`LMF_TAG_W-1:0] tag);
+    if (valid && ready) tag_ctx[tag] = int'(`LMF_UOP_CTX(uop));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TAGS; t++) tag_ctx[t] = -1;
+    end else begin
+      if (dut.ntt_cpl_valid && dut.ntt_cpl_status == `LMF_ST_RESIDUE &&
+          tag_ctx[dut.ntt_cpl_tag] >= 0)
+        ntt_residues[tag_ctx[dut.ntt_cpl_tag]]++;
+      if (dut.ret_valid && tag_ctx[dut.ret_tag] >= 0) begin
+        if (tag_ctx[dut.ret_tag] != retire_skip && retire_count < RETIRE_LOG) begin
+          retire_log[retire_count] = cycle;
+          retire_count++;
+        end
+        tag_ctx[dut.ret_tag] = -1;
+      end
+      if (dut.ntt_iss_valid && dut.ntt_iss_ready && dut.ntt_iss_retry)
+        ntt_reissues[`LMF_UOP_CTX(dut.ntt_iss_uop)]++;
+      note_issue(dut.mau_iss_valid, dut.mau_iss_ready, dut.mau_iss_uop, dut.mau_iss_tag);
+      note_issue(dut.ntt_iss_valid, dut.ntt_iss_ready, dut.ntt_iss_uop, dut.ntt_iss_tag);
+      note_issue(dut.perm_iss_valid, dut.perm_iss_ready, dut.perm_iss_uop, dut.perm_iss_tag);
+      note_issue(dut.scale_iss_valid, dut.scale_iss_ready, dut.scale_iss_uop, dut.scale_iss_tag);
+      note_issue(dut.dma_iss_valid, dut.dma_iss_ready, dut.dma_iss_uop, dut.dma_iss_tag);
+      note_issue(dut.key_iss_valid, dut.key_iss_ready, dut.key_iss_uop, dut.key_iss_tag);
+      if (dut.kill_done) kill_done_cycle = cycle;
+    end
+  end
+
+  // Retire rate of a window, once as the plain count and once with the count rising linearly
+  // between retires, so that a window edge between two retires takes its share of the gap. The
+  // second form is the one checked, because the plain count moves by a whole retire with the phase
+  // of the window.
+  function automatic real retires_until(input longint when);
+    int lo;
+    int hi;
+    int mid;
+    lo = 0;
+    hi = retire_count;
+    while (lo < hi) begin
+      mid = (lo + hi) / 2;
+      if (retire_log[mid] <= when) lo = mid + 1;
+      else hi = mid;
+    end
+    if (lo == 0) return 0.0;
+    if (lo == retire_count) return real'(lo - 1);
+    return real'(lo - 1) +
+        real'(when - retire_log[lo-1]) / real'(retire_log[lo] - retire_log[lo-1]);
+  endfunction
+
+  function automatic int retires_plain(input longint from, input longint to);
+    int count;
+    count = 0;
+    for (int k = 0; k < retire_count; k++) if (retire_log[k] >= from && retire_log[k] < to) count++;
+    return count;
+  endfunction
+
+  function automatic longint longest_gap(input longint from, input longint to);
+    longint gap;
+    longint last;
+    gap  = 0;
+    last = from;
+    for (int k = 0; k < retire_count; k++) begin
+      if (retire_log[k] >= from && retire_log[k] < to) begin
+        if (retire_log[k] - last > gap) gap = retire_log[k] - last;
+        last = retire_log[k];
+      end
+    end
+    return (to - last > gap) ? to - last : gap;
+  endfunction
+
+  task automatic retire_rate(input string name, input longint at, input int window,
+                             input int limit);
+    real earlier;
+    real later;
+    real drop;
+    while (cycle < at + window + 1) @(posedge clk);
+    earlier = retires_until(at - 1) - retires_until(at - 1 - window);
+    later   = retires_until(at + window - 1) - retires_until(at - 1);
+    $display("retire %s: %0d retires in the %0d cycles before cycle %0d, %0d after", name,
+             retires_plain(at - window, at), window, at, retires_plain(at, at + window));
+    $display("retire %s: %.4f per cycle before, %.4f after (interpolated)", name,
+             earlier / window, later / window);
+    $display("retire %s: longest gap without a retire %0d cycles before, %0d after", name,
+             longest_gap(at - window, at), longest_gap(at, at + window));
+    if (kill_done_cycle > at)
+      $display("retire %s: %0d retires in the %0d cycles from cycle %0d to kill_done", name,
+               retires_plain(at, kill_done_cycle), kill_done_cycle - at, at);
+    if (retire_count == RETIRE_LOG) report("retire log full");
+    else if (earlier <= 0) report($sformatf("no retires before cycle %0d", at));
+    else begin
+      drop = 100.0 * (earlier - later) / earlier;
+      $display("figure %s = %.2f percent drop (limit %0d)", name, drop, limit);
+      if (drop > real'(limit))
+        report($sformatf("%s: retire rate drops by %.2f percent, limit %0d", name, drop, limit));
+    end
+  endtask
+
+  // TWIDDLE SLOT UPSET
+  // Two bits of one word of a slot beat are flipped when the slot turns ready, which is before the
+  // NTT unit can read it, and again at each later fill that the count allows. Bindings are followed
+  // at the twiddle ports: a request joins the slot it is answered with and leaves it at its release.
+  localparam int TW_OPEN = 8;
+  int tw_open_ctx[TW_OPEN];
+  int tw_open_count = 0;
+  int tw_bound[2][`LMF_CTXS];
+  logic [1:0] tw_ready_prev = '0;
+  int tw_flip_left = 0;
+  int tw_flip_beat;
+  int tw_flip_slot = -1;
+  int tw_flip_bound[`LMF_CTXS];
+
+  task automatic flip_twiddle(input int slot, input int beat);
+    logic [255:0] word;
+    if (slot == 0)
+      word = dut.u_key.u_twid.g_slot[0].u_ram.g_macros.g_bank[0].g_slice[0].g_256x256.u_macro.memory[beat];
+    else
+      word = dut.u_key.u_twid.g_slot[1].u_ram.g_macros.g_bank[0].g_slice[0].g_256x256.u_macro.memory[beat];
+    word[41:40] = word[41:40] ^ 2'b11;
+    if (slot == 0)
+      dut.u_key.u_twid.g_slot[0].u_ram.g_macros.g_bank[0].g_slice[0].g_256x256.u_macro.memory[beat] = word;
+    else
+      dut.u_key.u_twid.g_slot[1].u_ram.g_macros.g_bank[0].g_slice[0].g_256x256.u_macro.memory[beat] = word;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      tw_open_count = 0;
+      tw_ready_prev = '0;
+      for (int s = 0; s < 2; s++) for (int c = 0; c < `LMF_CTXS; c++) tw_bound[s][c] = 0;
+    end else begin
+      if (dut.tw_rsp_valid && tw_open_count > 0) begin
+        tw_bound[dut.tw_rsp_slot][tw_open_ctx[0]]++;
+        for (int k = 1; k < TW_OPEN; k++) tw_open_ctx[k-1] = tw_open_ctx[k];
+        tw_open_count--;
+      end
+      if (dut.tw_req_valid && dut.tw_req_ready) begin
+        if (tw_open_count == TW_OPEN) report("more twiddle requests open than the harness follows");
+        else begin
+          tw_open_ctx[tw_open_count] = int'(dut.tw_req_ctx);
+          tw_open_count++;
+        end
+      end
+      if (dut.tw_release_valid && tw_bound[dut.tw_release_slot][dut.tw_release_ctx] > 0)
+        tw_bound[dut.tw_release_slot][dut.tw_release_ctx]--;
+      for (int s = 0; s < 2; s++) begin
+        if (tw_flip_left > 0 && dut.tw_slot_ready[s] && !tw_ready_prev[s]) begin
+          flip_twiddle(s, tw_flip_beat);
+          if (tw_flip_slot < 0)
+            for (int c = 0; c < `LMF_CTXS; c++) tw_flip_bound[c] = tw_bound[s][c];
+          tw_flip_left--;
+          tw_flip_slot = s;
+          $display("inject: bits 40 and 41 of beat %0d of twiddle slot %0d flipped at cycle %0d",
+                   tw_flip_beat, s, cycle);
+        end
+      end
+      tw_ready_prev = dut.tw_slot_ready;
+    end
+  end
+
+  // Every context bound to the slot at the first flip must see one reissue per bound transform.
+  task automatic twiddle_check(input int contexts);
+    int bound;
+    bound = 0;
+    if (tw_flip_left > 0) report($sformatf("%0d twiddle flips never happened", tw_flip_left));
+    for (int c = 0; c < `LMF_CTXS; c++) begin
+      if (tw_flip_bound[c] > 0) begin
+        bound++;
+        $display("twiddle: context %0d bound %0d times, %0d ST_RESIDUE completions, %0d reissues",
+                 c, tw_flip_bound[c], ntt_residues[c], ntt_reissues[c]);
+        if (ntt_reissues[c] != tw_flip_bound[c])
+          report($sformatf("context %0d had %0d transforms on the slot and %0d reissues", c,
+                           tw_flip_bound[c], ntt_reissues[c]));
+      end else if (ntt_reissues[c] != 0)
+        report($sformatf("context %0d not bound to the slot but reissued %0d transforms", c,
+                         ntt_reissues[c]));
+    end
+    if (bound != contexts)
+      report($sformatf("%0d contexts bound to the slot at the flip, expected %0d", bound,
+                       contexts));
+  endtask
+
   task automatic expect_injected(input int failed, input int retries);
     if (inject_failed != failed || inject_retries != retries)
       report($sformatf(
@@ -1114,6 +1312,16 @@ module lmf_top_harness #(
         if (word == "write") figure[a] = host_write_cycle;
         else if (word == "record") figure[a] = record_cycle;
         else if (word == "latest") figure[a] = record_cycle > figure[a] ? record_cycle : figure[a];
+        else if (word == "kill_done") begin
+          d = 0;
+          while (kill_done_cycle < host_write_cycle && d < b) begin
+            @(posedge clk);
+            d++;
+          end
+          if (kill_done_cycle < host_write_cycle)
+            report($sformatf("no kill_done within %0d cycles of the last register write", b));
+          figure[a] = kill_done_cycle;
+        end
         else begin
           d = 0;
           while (watch_cycle < 0 && d < b) begin
@@ -1251,6 +1459,26 @@ module lmf_top_harness #(
         if (drain_late != 0)
           report($sformatf("%0d bursts of the faulted context after its record", drain_late));
         drain_ranges = 0;
+      end else if (command == "retire_skip") begin
+        void'($sscanf(text, "%s %d", command, a));
+        retire_skip = int'(a);
+      end else if (command == "retire_rate") begin
+        void'($sscanf(text, "%s %s %d %d %d", command, name, a, b, c));
+        if (figure[a] < 0) report($sformatf("%s lacks its mark", name));
+        else retire_rate(name, figure[a], int'(b), int'(c));
+      end else if (command == "twiddle_flip") begin
+        void'($sscanf(text, "%s %d %d", command, a, b));
+        tw_flip_beat = int'(a);
+        tw_flip_left = int'(b);
+        tw_flip_slot = -1;
+        for (int c = 0; c < `LMF_CTXS; c++) begin
+          ntt_reissues[c] = 0;
+          ntt_residues[c] = 0;
+          tw_flip_bound[c] = 0;
+        end
+      end else if (command == "twiddle_check") begin
+        void'($sscanf(text, "%s %d", command, a));
+        twiddle_check(int'(a));
       end else if (command == "note") $write("note %s", text.substr(5, text.len() - 1));
       else if (command == "end") break;
       else report($sformatf("unknown script command '%s'", command));
