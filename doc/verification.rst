@@ -475,6 +475,12 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - the same scenario run without and then with the fault: the other contexts take at most 1 %
        more cycles with the fault, results
      - Verilator
+   * - ``top_contain_release_busy``
+     - 16, 2,048
+     - the release beside fifteen contexts below: at most 5,000 cycles from the abort to
+       ``kill_done`` and to the fault record, a drop of at most 1 % in the other contexts' retire
+       rate, results of thirty jobs, then a job that declares every page
+     - Verilator
    * - ``top_contain_twiddle_uncorr``
      - 16, 2,048
      - two contexts bound to one forward table slot with a double-bit error in it: each transform is
@@ -557,6 +563,84 @@ contains the admission and the parameter fetch issue. The throughput figure runs
 doorbell of the other contexts to the later of their two records, once with context 0 running to
 completion and once with the abort. Note that in the fault-free run context 0 still runs its
 multiplies while the others work.
+
+Release beside fifteen contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_contain_release_busy`` (``release_busy_case``) keeps the 1,904 pages of context 0 while all
+fifteen other contexts work, with the same latencies as above. Context 0 loads 119 limbs and stores
+the last one, and its JOB_END is written to the ring but never rung, so its job stays live, holds its
+pages and its declared peak of 1,904, and uses no unit. Each other context has two jobs in its ring
+from the start. A job loads one limb, transforms it forward in place, applies eight in-place ``MUL``
+and eight in-place ``ADD`` to it, transforms it back and stores it, with a declared peak of 48 pages.
+The doorbells are rung once the STORE of context 0 is seen on the bus, and the abort is written
+8,000 cycles later.
+
+At 16 lanes a 1,024-point limb takes 16 pages, so the 144 pages left by context 0 hold three of
+these jobs at a time. Fifteen jobs at once would need 720 pages beside the 1,904, which the 2,048-page
+build does not have. The other contexts therefore take turns through the admission queue, and every
+one of them has a job running or queued from its doorbell until well after the post-fault window.
+Note that the freed pages let more of their jobs run at once after the abort, so the other contexts'
+offered load is steady but the number of their jobs in flight is not.
+
+We measure:
+
+- the release time, from the cycle in which the ``ABORT`` write takes effect to the ``kill_done``
+  pulse of the reliability unit. The unit boundaries note defines that pulse as every unit having
+  acknowledged the kill and the memory manager having released every page and the reservation of the
+  context. It is seen only by its hierarchical name (``kill_done`` in ``lmf_top``). The address
+  handshake of the fault record, which waits for ``kill_done``, is the first event at the ports that
+  follows the release, and both must be within 5,000 cycles;
+- the retire rate of the other contexts. Each window slot is charged to the context of the
+  micro-operation issued from it on any of the six issue ports (``*_iss_valid``, ``*_iss_ready``,
+  ``*_iss_uop``, ``*_iss_tag``), and a retire is counted when ``ret_valid`` of the scoreboard's retire
+  port names that slot. Entries that are never issued to a unit (JOB_END and FENCE among them) are
+  not counted, nor is context 0. Let R(t) be the number of counted retires up to cycle t, rising
+  linearly between two retires. The rate of a window of W cycles from cycle t is (R(t + W - 1) - R(t - 1)) / W, and the
+  figure is the percentage by which the rate of the 5,000 cycles from the abort is below the rate of
+  the 5,000 cycles before it. The test fails above 1 %. A plain count of retires in a window changes
+  by one retire, above 1 % here, with the phase of the window, so it is printed but not checked;
+- every page back: once all thirty jobs are done, context 1 runs a job that declares all 2,048
+  pages, which is admitted only if no page or reservation of context 0 was kept.
+
+We ran the test once in Verilator. It takes 75,183 cycles, and it fails its rate check, so it is
+listed in ``dv/known_failing.txt``. Every record and result matched the model, and the job of all
+2,048 pages was admitted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - limit
+   * - ``page_release_cycles``, abort to ``kill_done``
+     - 434 cycles
+     - 5,000
+   * - ``fault_record_cycles``, abort to the fault record
+     - 513 cycles
+     - 5,000
+   * - ``others_retire_rate``, drop after the abort
+     - 19.18 % (0.0111 to 0.0090 per cycle, 56 to 45 retires)
+     - 1 %
+
+The other contexts retired one micro-operation in the 434 cycles from the abort to ``kill_done``,
+against about five at their earlier rate, and their longest gap without a retire grew from 367
+cycles before the abort to 524 after it. We also ran two variants that are not committed:
+
+- context 0 rings its JOB_END at the cycle of the abort instead, so its pages return through the end
+  of its job. The rate still drops, by 10.17 % (56 to 50 retires, longest gap 385 cycles after the
+  end), so part of the drop comes from the other contexts themselves. We think the cause is that up
+  to twelve more of their jobs are admitted into the freed pages at once, and each starts with a
+  forward transform on the one NTT unit;
+- each job runs its 25 MAU operations first and both transforms last. The rate then rises by 36 %
+  (48 to 65 retires), which suggests that three jobs at a time did not keep the MAU busy before the
+  abort.
+
+So with the pages that the 2,048-page build leaves, the rate comparison cannot separate a stall caused
+by the release from the change in the other contexts' admission. The extra 9 % and the 524-cycle
+gap seen only with the abort suggest that the other contexts wait while the kill is under way,
+which the architecture rules out, and this has been passed to the design. We keep the check and its
+limit as the requirement gives them.
 
 Shared twiddle fills and poisoned pages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -829,9 +913,9 @@ their build takes most of an hour. Verilator took 293 s and 2.3 GB to write 426 
 ``top_target_ntt`` passed (4,692 cycles cold and 4,719 prefetched against 4,800), and
 ``top_target_mul`` gave the model's product in 296 cycles against 284.
 
-The tests ``top_contain_twiddle_uncorr`` and ``top_contain_twiddle_uncorr_twice`` came later and
-were not part of that run. They were run on their own, and their results are given in their section
-above.
+The tests ``top_contain_release_busy``, ``top_contain_twiddle_uncorr`` and
+``top_contain_twiddle_uncorr_twice`` came later and were not part of that run. They were run on
+their own, and their results are given in their sections above.
 
 The following top-level tests have not landed:
 

@@ -573,6 +573,98 @@ def mixed_case(outdir, contexts, seed):
     print(f"{len(runs)} jobs on {contexts} contexts, peaks {[job.peak for _, job, _ in runs]}")
 
 
+# PAGE RELEASE BESIDE FIFTEEN CONTEXTS
+# Context 0 loads 119 limbs (1,904 pages at 16 lanes) and then waits for descriptors that are never
+# rung, so it holds its pages without using a unit. The other fifteen contexts run short jobs of
+# in-place micro-operations that share the remaining 144 pages, three jobs at a time, until the
+# abort frees the rest.
+BUSY_VICTIM = 0
+
+
+def release_busy_case(outdir, jobs, chain, settle, window, seed):
+    lanes, pages, degree, logn = 16, 2048, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    rng = bench.rng
+    bench.start()
+
+    # Fixed latencies and no backpressure, so the two windows differ only by the fault.
+    bench.line("latency data 40 40")
+    bench.line("latency key 60 60")
+
+    q = m.ntt_primes(31, degree, count=2)[1]
+    params = cmd.ParamSet(logn, [bench.prime(q, m.primitive_root_2n(q, degree), degree)])
+    victim_in = bench.put_limbs(bench.random_limbs(8, degree, q))
+    marker = bench.buffer(limb, output=True)
+    victim = bench.context(BUSY_VICTIM)
+    others = [bench.context(c) for c in range(1, 16)]
+
+    # VICTIM HOLDS ITS PAGES
+    # Its JOB_END stays behind the rung tail, so the job is live until the abort.
+    victim.begin(0xC00, params)
+    for first in range(0, 119, 8):
+        victim.add(cmd.load(first, victim_in, logn, cnt=min(7, 118 - first), stride=limb))
+    victim.add(cmd.store(118, marker, logn))
+    held = victim.tail
+    victim_job = victim.end(expect_code=cmd.FAULT["ABORT"])
+    bench.line(f"watch write {marker:x} {marker + limb:x}")
+    bench.line(f"doorbell {victim.index} {held}")
+    bench.line("mark 0 watch 200000")
+
+    # OTHER CONTEXTS
+    # Each job squares and doubles one limb in place between a forward and an inverse transform.
+    runs = []
+    for ctx in others:
+        for number in range(jobs):
+            source = bench.put_limbs(bench.random_limbs(1, degree, q))
+            output = bench.buffer(limb, output=True)
+            ctx.begin(0xC10 + 16 * ctx.index + number, params)
+            ctx.add(cmd.load(0, source, logn))
+            ctx.add(cmd.uop("NTT_FWD", dst=0, src0=0, logn=logn))
+            for step in range(chain):
+                ctx.add(cmd.uop("MUL" if step % 2 == 0 else "ADD", dst=0, src0=0, src1=0, logn=logn))
+            ctx.add(cmd.uop("NTT_INV", dst=0, src0=0, logn=logn))
+            ctx.add(cmd.store(0, output, logn))
+            runs.append((ctx, ctx.end(), output))
+    bench.line(f"retire_skip {BUSY_VICTIM}")
+    for ctx in rng.permutation(others):
+        ctx.doorbell()
+
+    # FAULT AND RELEASE
+    # Slot 1 holds the abort, slot 2 the kill_done pulse of the reliability unit, whose definition
+    # includes the release of every page, and slot 3 the address handshake of the fault record.
+    bench.wait(settle)
+    bench.write(victim.reg("ABORT"), 1)
+    bench.line("mark 1 write")
+    bench.line("mark 2 kill_done 20000")
+    bench.line("figure page_release_cycles 2 1 5000")
+    victim.wait_record(victim.fault_record(cmd.FAULT["ABORT"], victim_job), timeout=20000)
+    bench.line("mark 3 record")
+    bench.line("figure fault_record_cycles 3 1 5000")
+    bench.line(f"retire_rate others_retire_rate 1 {window} 1")
+    victim.clear_fault()
+
+    # OTHERS FINISH
+    for ctx, job, _ in runs:
+        ctx.wait_record(job.record, timeout=200000)
+    bench.compare([(output, limb) for _, _, output in runs])
+
+    # EVERY PAGE BACK
+    whole = others[0]
+    whole.begin(0xCF0, params, peak=pages)
+    whole.add(cmd.load(0, victim_in, logn))
+    whole.add(cmd.store(0, marker, logn))
+    job = whole.end()
+    whole.doorbell()
+    whole.wait_record(job.record, timeout=20000)
+    bench.compare([(marker, limb)])
+    bench.read(b.ERRLOG_STATUS, 1, 0x3F)
+    bench.save()
+    peaks = sorted({job.peak for _, job, _ in runs})
+    print(f"victim peak {victim_job.peak} pages, {len(runs)} jobs on {len(others)} contexts with "
+          f"peaks {peaks}, {pages - victim_job.peak} pages left for them")
+
+
 # UNCORRECTABLE TWIDDLE WORD IN A SHARED SLOT
 # Contexts 0 and 1 use one prime and one table. The key master is slowed so that both transforms
 # are bound to the slot before its fill completes, and two bits of one word are flipped as the slot
