@@ -195,7 +195,7 @@ decimal.
        cycles from slot ``N`` with that of the ``WINDOW`` cycles before it (see the page release
        section). The test fails when the later rate is lower by more than ``PERCENT``.
    * - ``twiddle_flip BEAT COUNT``, ``twiddle_check CONTEXTS``
-     - inverts bits 40 and 41 (bits 1 and 2 of word 1) of ``BEAT`` in a twiddle slot as the slot's
+     - inverts bits 40 and 41 of the RAM row that holds ``BEAT`` in a twiddle slot as the slot's
        ``tw_slot_ready`` rises, for the next ``COUNT`` rises. The check wants ``CONTEXTS`` contexts
        bound to the slot at the first flip, one NTT reissue per bound transform, and no reissue
        elsewhere.
@@ -657,7 +657,8 @@ specification gives for an error response on a twiddle table fill.
 In ``top_contain_twiddle_uncorr`` (``twiddle_uncorr_case``) contexts 0 and 1 each load a limb and
 transform it forward with one prime and one table, and key reads take 600 to 700 cycles, so both
 transforms have asked for the table before its fill completes. As the slot's ``tw_slot_ready`` rises,
-the harness inverts two bits of word 1 of beat 1 of the slot, which is a double error for SECDED. The
+the harness inverts bits 40 and 41 of the RAM row of beat 1, the pair that the streamer's unit test
+uses for an uncorrectable word. The
 harness follows the bindings at the twiddle ports of the NTT unit and the streamer (a request joins
 the slot named by its ``tw_rsp_slot`` and leaves it at ``tw_release_valid``), and counts reissues on
 ``ntt_iss_retry`` and ``ST_RESIDUE`` completions per context. Following the fault table of the
