@@ -131,6 +131,8 @@ endtask
 // The butterfly's own checker is told as well as the unit's.
 task automatic upset_note;
 `ifdef LMF_SVA
+`ifndef LMF_UPSET_NO_CHECKERS
   `UPSET_R2.u_lmf_bfly_r2_chk.upsets = `UPSET_R2.u_lmf_bfly_r2_chk.upsets + 1;
+`endif
 `endif
 endtask

@@ -1251,7 +1251,8 @@ module lmf_top_harness #(
         if (drain_late != 0)
           report($sformatf("%0d bursts of the faulted context after its record", drain_late));
         drain_ranges = 0;
-      end else if (command == "note") $write("note %s", text.substr(5, text.len() - 1));
+      end else if (command.substr(0, 8) == "campaign_") campaign_command(command, text);
+      else if (command == "note") $write("note %s", text.substr(5, text.len() - 1));
       else if (command == "end") break;
       else report($sformatf("unknown script command '%s'", command));
     end
@@ -1274,6 +1275,8 @@ module lmf_top_harness #(
     run_script({casedir, "/script"});
     finish();
   endtask
+
+`include "lmf_top_campaign.svh"
 
   // TEST SELECTION
   // The harness is the top module of a shared build and runs the test named by +test. A wrapper
