@@ -89,8 +89,8 @@ calls ``run``. Every bus model shares ``rst_n`` with the block. The checker ``lm
 to ``lmf_top`` under Verilator. Any 16-lane build of the harness runs any 16-lane case directory with
 ``+casedir=DIR``, and ``+test=NAME`` sets the name printed in the result line.
 
-Faults are injected only at unit boundaries of the unit boundaries note, with ``force`` on nets of
-``lmf_top`` for one cycle: the ``cpl_status`` of a unit's completion, one data bit of a unit's
+Apart from the upset campaign below, faults are injected only at unit boundaries of the unit
+boundaries note, with ``force`` on nets of ``lmf_top`` for one cycle: the ``cpl_status`` of a unit's completion, one data bit of a unit's
 scratchpad write port, and the poison bit of one lane of a read response or of a write. The design has
 no switch for fault injection. An uncorrectable operand word is made with the poison bit, on the read
 response or on the write that stores it, because the testbench does not reach into the scratchpad
@@ -481,6 +481,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        ``NTT_INV``, ``ADD`` and ``SUB``, some with a follow-up job), doorbells in random order,
        random latency and backpressure on both masters; every record and result against the model
      - Verilator
+   * - ``top_upset_campaign_1`` to ``top_upset_campaign_4``
+     - 16, 2,048
+     - 500 single-bit upsets each on scratchpad read data and arithmetic lanes during a stream of
+       TFHE external products and CMUX, raw transform chains and CKKS rotations and rescales on 12
+       contexts; every record and result against the model, outcome of every upset (see the upset
+       campaign below)
+     - Verilator
    * - ``top_target_ntt``
      - 256, 256
      - 65,536-point forward NTT of a resident limb, cold and prefetched, each at most 4,800 cycles,
@@ -786,8 +793,6 @@ their build takes most of an hour. Verilator took 293 s and 2.3 GB to write 426 
 The following top-level tests have not landed:
 
 - an uncorrectable word in a twiddle slot shared by two contexts;
-- the fault campaign of 2,000 upsets on scratchpad outputs and multiplier lanes during a mixed CKKS
-  and TFHE stream;
 - an under-declared peak, and twiddle tables rewritten across two contexts;
 - error responses on ring bursts, and a full completion ring;
 - ``PACK``, a bootstrap, the BFV multiply, key switching at N = 2,048, and a chained CKKS job followed
@@ -1042,6 +1047,325 @@ the write-port recheck catches an upset.
 The scratchpad word itself is held in ``g_lane[i].u_lane.g_bank[b].u_slice.u_ram`` (39 bits, in
 ``g_flops.memory`` below 4,096 bits and in ``g_macros.g_bank[0].g_slice[0].g_2048x39.u_macro.memory``
 at full size). SECDED corrects one flipped bit and poisons the word on two.
+
+Top-level campaign
+~~~~~~~~~~~~~~~~~~
+
+The campaign places single-bit upsets in ``lmf_top`` while a mixed job stream runs, and classes each
+one by what the block did about it. It runs as four top-level tests, ``top_upset_campaign_1`` to
+``top_upset_campaign_4``, each with 500 upsets, so that every run stays short. The stream and the
+expected images come from ``campaign_case`` in ``dv/top/common/campaign_cases.py``, and the
+injector is the module ``lmf_top_upset`` (``dv/top/common/lmf_top_upset.sv``), which the harness
+instantiates from ``lmf_top_campaign.svh``.
+
+Each run has 12 contexts, each running two or three jobs of one kind, rung in a random order with
+random latency and backpressure on both masters: TFHE external products and CMUX at N = 1,024
+(l = 2), raw chains of ``NTT_FWD``, ``MUL``, ``NTT_INV``, ``ADD`` and ``SUB``, and CKKS ``ROTATE``
+with key switching and a ``RESCALE`` by the special prime, and ``RESCALE`` of a three-prime
+ciphertext. The stream seed is 80 plus the run number and the injector seed is the run number
+(``+upset_seed``), so every run is repeatable.
+
+The injector is built only into the 16-lane, 2,048-page harness, and it does nothing until the script
+says ``campaign_start``, so the other builds do not elaborate it. In that build the nets that it
+forces (the scratchpad code words and the correction selects of the include files) carry
+Verilator's force logic in every test. We did not measure that cost against a build without the
+injector. ``top_mixed_stream`` took 36 s of CPU for its 93,094 cycles on it. The RTL is unchanged. Registers are flipped by hierarchical assignment with the tasks of
+``dv/upset/``, and the scratchpad code word is forced on a net for one cycle.
+
+Sites
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - site
+     - what is flipped
+     - live when
+     - check expected to act
+   * - scratchpad read data
+     - one of the 39 bits of ``ram_rdata`` of ``u_spm.g_lane[i].u_lane.g_bank[b].u_slice``, for the
+       cycle the decoder reads it
+     - ``read_valid_reg`` of the slice
+     - SECDED correction (``out_corrected_reg`` set and the word as stored)
+   * - MAU multiplier
+     - any point of ``u_mau.g_lane[i].u_lane.u_mul`` but the correction select
+     - the point's stage holds a word
+     - residue, low-half, range, parity and valid-pair checks of the lane
+   * - MAU adder
+     - any point of ``u_mau.g_lane[i].u_lane.u_add`` but the correction select
+     - as above
+     - as above
+   * - MAU result delay line
+     - one of the 40 bits of the head entry of ``u_mau.u_result.u_queue.g_word[i].u_slice``
+     - the queue holds a row
+     - write-port recheck
+   * - NTT butterfly
+     - any point of the five arithmetic units and the input register of
+       ``u_ntt.u_core.g_unit[u].u_first.u_bfly`` or ``u_second.u_bfly``, but the correction selects
+     - the point's stage holds a word
+     - checks of the butterfly's units
+   * - NTT twiddle multiplier
+     - any point of ``u_ntt.u_twmul.g_mul[m].u_mul`` but the correction select
+     - as above
+     - checks of the lane, then the butterfly's operand check
+   * - NTT row twiddle multiplier
+     - any point of ``u_ntt.u_twl.u_iota_mul`` but the correction select
+     - as above
+     - as above
+   * - NTT output assembly
+     - one bit of ``u_ntt.u_wbuf.out_data_reg``
+     - ``out_valid_reg``
+     - write-port recheck
+   * - permutation network
+     - one bit of ``u_perm.u_net.lanes_reg`` (word, residue, poison and lane tag)
+     - ``valid_reg``
+     - residue check of the subtractors, then the write-port recheck
+   * - permutation rotator
+     - one bit of ``u_perm.u_rot.lanes_reg``
+     - ``valid_reg``
+     - as above
+   * - scaling lane
+     - any point of ``u_scale.g_lane[w].u_lane`` of the include file
+     - the point's stage holds a word
+     - quotient identities, digit and range checks
+
+Lane indices run over all 16 lanes, the four butterfly units, the eight twiddle multipliers and the
+four scaling lanes.
+
+Placement
+^^^^^^^^^
+
+Each of the four units (MAU, NTT, permutation, scaling) and the scratchpad has its own process in the
+injector, with its own random stream derived from the seed. A process waits its gap (1,200 cycles for
+the scratchpad, 50 for the MAU and 20 for the other units) and until its unit has a micro-operation
+in flight, then draws a site, an instance and a point. The upset is placed in the first cycle in
+which the point holds a live word, just after the rising edge, and the logic runs on from the wrong
+value. A point that holds no live word within 1,000 cycles is upset all the same and counted as
+masked. ``+upset_gap_spm``, ``+upset_gap_mau``, ``+upset_gap_ntt``, ``+upset_gap_perm`` and
+``+upset_gap_scale`` override the gaps. The four tests set the scratchpad gap to 500 and the MAU gap
+to 25, so that every run places its 500 upsets before the stream ends. The processes share the run's
+budget of 500 upsets.
+
+A unit holds at most one open upset. From the cycle of the upset, the injector follows every
+micro-operation that was in flight in the unit by its window tag, as seen at the issue and completion
+ports of the unit in ``lmf_top``, until all have completed, or until the one that completed with
+``ST_RESIDUE`` has completed again after its reissue. The next upset of that unit is placed only
+then, so each failed completion belongs to exactly one upset.
+
+Classes
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - meaning
+   * - corrected
+     - a scratchpad upset on a live read, with the correction flag and the data as stored
+   * - retried
+     - a micro-operation in flight failed with ``ST_RESIDUE`` and its reissue completed clean
+   * - contained
+     - the reissue failed too, or a context that the upset could reach ended with a fault record
+       (``LMF_FAULT_RESIDUE`` or ``LMF_FAULT_UNCORR``)
+   * - idle (masked)
+     - the point held no live word (a scratchpad force with no read, or no operation in flight)
+   * - no effect (masked)
+     - a live word was flipped, no check fired, and every record and result of the contexts in flight
+       equals the model
+   * - silent
+     - no check fired, and a context in flight returned an OK record with a result that differs from
+       the model
+   * - uncorrected
+     - a live scratchpad upset without the correction flag or with the wrong data
+
+The script waits for every record with ``campaign_record``. A context whose record carries a fault
+is counted as contained and its later records and results are skipped, because its queued jobs are
+dropped. Any other fault code fails the run. ``campaign_compare`` compares each context's results with
+the model, and a difference after an OK record fails the run and marks the context. ``campaign_end``
+prints the table and fails the run when an upset is silent, when a scratchpad upset is uncorrected,
+when fewer than 99 % of the live lane upsets (retried, contained, no effect and silent) are caught
+and retried, or when fewer than 500 upsets were placed before the stream ended.
+
+Results
+^^^^^^^
+
+We ran the four tests with ``dv/scripts/run_all.sh build/mine dv/top/top_mixed_stream
+dv/top/top_upset_campaign_1 dv/top/top_upset_campaign_2 dv/top/top_upset_campaign_3
+dv/top/top_upset_campaign_4`` under ``taskset -c 2-7``, and then ran the four campaign tests again
+through ``dv/scripts/run_test.sh`` on the same build after setting the scratchpad and MAU gaps in
+their ``args`` files (``+upset_gap_spm=500 +upset_gap_mau=25``). The figures below are from that
+second run. The first run, with the built-in gaps, placed only 356 to 483 upsets per run before the
+stream ended. ``top_mixed_stream`` passed on the same build.
+
+.. list-table:: Upsets by site and class, four runs of 500
+   :header-rows: 1
+
+   * - site
+     - corrected
+     - retried
+     - contained
+     - idle
+     - no effect
+     - silent
+     - total
+   * - scratchpad read data
+     - 1,103
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1,103
+   * - MAU multiplier
+     - 0
+     - 448
+     - 0
+     - 0
+     - 3
+     - 0
+     - 451
+   * - MAU adder
+     - 0
+     - 138
+     - 1
+     - 1
+     - 0
+     - 0
+     - 140
+   * - MAU result delay line
+     - 0
+     - 124
+     - 2
+     - 0
+     - 0
+     - 0
+     - 126
+   * - NTT butterfly
+     - 0
+     - 25
+     - 2
+     - 0
+     - 2
+     - 0
+     - 29
+   * - NTT twiddle multiplier
+     - 0
+     - 16
+     - 0
+     - 3
+     - 0
+     - 0
+     - 19
+   * - NTT row twiddle multiplier
+     - 0
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2
+   * - NTT output assembly
+     - 0
+     - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 10
+   * - permutation network
+     - 0
+     - 10
+     - 1
+     - 0
+     - 3
+     - 0
+     - 14
+   * - permutation rotator
+     - 0
+     - 23
+     - 0
+     - 0
+     - 0
+     - 0
+     - 23
+   * - scaling lane
+     - 0
+     - 84
+     - 0
+     - 0
+     - 0
+     - 0
+     - 84
+   * - total
+     - 1,103
+     - 880
+     - 6
+     - 4
+     - 8
+     - 0
+     - 2,001
+
+.. list-table:: Verdict per run
+   :header-rows: 1
+
+   * - test
+     - placed
+     - live lane upsets retried
+     - cycles
+     - CPU time
+     - result
+   * - ``top_upset_campaign_1``
+     - 500
+     - 218 of 220 (99.1 %)
+     - 196,685
+     - 64 s
+     - pass
+   * - ``top_upset_campaign_2``
+     - 500
+     - 219 of 223 (98.2 %)
+     - 184,777
+     - 64 s
+     - fail, known failing
+   * - ``top_upset_campaign_3``
+     - 501
+     - 225 of 227 (99.1 %)
+     - 183,277
+     - 60 s
+     - pass
+   * - ``top_upset_campaign_4``
+     - 500
+     - 218 of 224 (97.3 %)
+     - 195,825
+     - 66 s
+     - fail, known failing
+
+Every one of the 1,103 scratchpad upsets was corrected, and no upset was silent: every record was
+OK or carried ``LMF_FAULT_UNCORR``, and every result after an OK record equals the model. Over the
+four runs 880 of 894 live lane upsets (98.4 %) were caught and retried, short of the 99 % target.
+The CPU time is Verilator's own figure for each simulation. The four runs take about 250 s of CPU
+together. The injector is not elaborated in the other builds. We did not measure how much it adds
+to the build of the 16-lane, 2,048-page harness, which took 586 s of wall time on a loaded host.
+
+The upsets that were not retried fall into these groups. The point numbers are those of the include
+files in ``dv/upset``.
+
+- Two upsets of the poison bit (bit 39) of a word in the MAU result delay line, after the last
+  arithmetic check, ended with ``LMF_FAULT_UNCORR`` for contexts in flight (8 and 11 in the second
+  run, upsets 67 and 381) instead of a write-port residue failure and a retry. The same happened
+  to four such upsets in the first run with the built-in gaps.
+- One upset of point 42 of the MAU adder (the second bit of its meta register) was followed by an
+  ``LMF_FAULT_UNCORR`` fault of the context in flight (the fourth run, upset 437).
+- Upsets of the middle-stage modulus register ``g_middle.q_mid_reg`` of the NTT butterflies' adders
+  and subtractors (bits 5, 8, 21 and 31), of bits 26 and 31 of ``qinv_reg`` in the MAU multiplier
+  and of four bits of the permutation network's ``lanes_reg`` fired no check. Some of them passed with no effect, which the arithmetic
+  allows when the correction or the reduction does not use the flipped bit, and some were counted
+  as contained because a context that they could reach faulted for another upset.
+
+The classification has two limits. An upset that no check catches is matched to a context fault only
+by the contexts that had micro-operations in flight in its unit, so a fault caused by one upset is
+also charged to any other undetected upset of the same context, which is why some upsets above are
+counted as contained. The twiddle multipliers above the first three eighths are used only in radix-2
+and scaling passes, which a stream at N = 1,024 does not run, so upsets drawn there are mostly idle.
 
 Test runs
 ---------
