@@ -573,9 +573,7 @@ module lmf_top_upset #(
     end
   endgenerate
 
-  // LIVENESS BEFORE THE DRAW IS PLACED
-  // A site is armed only while its unit has an operation in flight, so an idle unit does not hold
-  // up the stream of upsets.
+  // RANDOM DRAWS
   function automatic int draw(input int limit, inout int state);
     return int'($unsigned($random(state)) % $unsigned(limit));
   endfunction
@@ -583,8 +581,6 @@ module lmf_top_upset #(
   // UNIT PROCESSES
   // Each unit draws its own sites from its own seed, keeps at most one upset open, and shares the
   // run's budget with the others.
-  bit unit_stopped[GROUPS];
-
   initial begin
     void'($value$plusargs("upsets=%d", budget));
     void'($value$plusargs("upset_seed=%d", seed));
@@ -648,7 +644,6 @@ module lmf_top_upset #(
         failures++;
       end
     end
-    unit_stopped[UNITS] = 1;
   end
 
   // Waits until the unit has an operation in flight, so that a drawn site is not armed in an idle
@@ -682,7 +677,6 @@ module lmf_top_upset #(
       if (!mau_done) break;
       track(U_MAU, mau_site, mau_live, mau_lane * 4096 + mau_point);
     end
-    unit_stopped[U_MAU] = 1;
   end
 
   // NTT: butterflies, twiddle multipliers, row twiddle multiplier, write buffer
@@ -732,7 +726,6 @@ module lmf_top_upset #(
       if (!ntt_done) break;
       track(U_NTT, ntt_site, ntt_live, (ntt_index * 8 + ntt_part) * 4096 + ntt_point);
     end
-    unit_stopped[U_NTT] = 1;
   end
 
   // permutation unit: network and rotator
@@ -752,7 +745,6 @@ module lmf_top_upset #(
       if (!perm_done) break;
       track(U_PERM, perm_site, perm_live, perm_point);
     end
-    unit_stopped[U_PERM] = 1;
   end
 
   // scaling lanes
@@ -772,7 +764,6 @@ module lmf_top_upset #(
       if (!scale_done) break;
       track(U_SCALE, S_SCALE, scale_live, scale_lane * 4096 + scale_point);
     end
-    unit_stopped[U_SCALE] = 1;
   end
 
   // REPORT
