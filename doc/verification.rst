@@ -1195,7 +1195,9 @@ dv/top/top_upset_campaign_4`` under ``taskset -c 2-7``, and then ran the four ca
 through ``dv/scripts/run_test.sh`` on the same build after setting the scratchpad and MAU gaps in
 their ``args`` files (``+upset_gap_spm=500 +upset_gap_mau=25``). The figures below are from that
 second run. The first run, with the built-in gaps, placed only 356 to 483 upsets per run before the
-stream ended. ``top_mixed_stream`` passed on the same build.
+stream ended. ``top_mixed_stream`` passed on the same build. A last ``run_all.sh`` of the same five
+tests on the committed files gave the same outcome for every upset, with runs 2 and 4 reported as
+known failing.
 
 .. list-table:: Upsets by site and class, four runs of 500
    :header-rows: 1
@@ -1342,8 +1344,9 @@ stream ended. ``top_mixed_stream`` passed on the same build.
 Every one of the 1,103 scratchpad upsets was corrected, and no upset was silent: every record was
 OK or carried ``LMF_FAULT_UNCORR``, and every result after an OK record equals the model. Over the
 four runs 880 of 894 live lane upsets (98.4 %) were caught and retried, short of the 99 % target.
-The CPU time is Verilator's own figure for each simulation. The four runs take about 250 s of CPU
-together. The injector is not elaborated in the other builds. We did not measure how much it adds
+The CPU time is Verilator's own figure for each simulation. The four runs took 254 s of CPU
+together, and 306 s in the last run (72 to 79 s each) on the same loaded host, so the campaign adds
+about five minutes to ``make test`` beside the build. The injector is not elaborated in the other builds. We did not measure how much it adds
 to the build of the 16-lane, 2,048-page harness, which took 586 s of wall time on a loaded host.
 
 The upsets that were not retried fall into these groups. The point numbers are those of the include
