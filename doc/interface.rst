@@ -198,6 +198,12 @@ is low) and no valid output is high.
 - After reset the block zeroes the scratchpad. ``STATUS.INIT_DONE`` rises when this is done, which takes
   ``PAGES`` cycles plus a few. Doorbells and descriptor fetches work before that, but no job is admitted
   until ``INIT_DONE`` is set.
+- The memory manager clears its handle table alongside, in 256 cycles, so at 256 pages and more it
+  is ready before ``INIT_DONE`` rises. Below 256 pages admission waits for it too, up to 256
+  cycles after reset.
+- A doorbell written once ``INIT_DONE`` is set waits for nothing left over from the reset, whether
+  the reset came at power-up or in mid-traffic. Its job goes through descriptor fetch, admission,
+  parameter fetch and expansion as any later job does (see Jobs).
 - A register access that is in progress when reset is asserted is lost. The AXI4-Lite master is reset
   with the block and does not expect its response.
 
@@ -907,6 +913,11 @@ A job is the descriptors from a JOB_BEGIN to its JOB_END. A context runs one job
 5. When JOB_END retires, the context's handles are unmapped, its pages and reservation return to the
    free pool, and the completion record is written. The job is complete when the record's write response
    has arrived. Only then can the context's next JOB_BEGIN join the admission queue.
+
+On an idle block whose data memory answers every read in 20 cycles, the first read burst of a job's
+first LOAD is issued at most 300 cycles after its doorbell. This holds for the first doorbell after a
+reset too, once ``STATUS.INIT_DONE`` is set. The time covers the descriptor fetch, admission, the two
+reads of the parameter block and the expansion of the LOAD.
 
 Arrival is the cycle in which a checked JOB_BEGIN enters the queue. A context's next JOB_BEGIN is not
 checked before its previous job is complete, so a queued follow-up job of a busy context never blocks

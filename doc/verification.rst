@@ -225,9 +225,7 @@ completion record, and subtract the same time for a job that differs only by the
 
 Each measured job guards the input limbs, and a read burst of them between the second doorbell and the
 record fails the test. A measurement that is missing, zero or negative also fails it. The checked job
-(load, operation, store, compare with the model) runs before the measured jobs. After the first
-doorbell after reset the data memory stays quiet for far longer than 200 cycles before the limb load
-starts, and when a measured job came first, its load fell into the measured interval.
+(load, operation, store, compare with the model) runs before the measured jobs.
 
 The cold NTT figure is the job with one transform less the job with none, with ``TW_INVAL`` written
 first. The prefetched figure is the job with two dependent in-place transforms less the job with one,
@@ -394,6 +392,14 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        first cycle after reset, reset values, a job right after reset, no write of the interrupted
        job after reset; halt of an idle context, halt with a job running and one queued,
        ``HALTED``, ``STATUS.IDLE``, no burst while halted, resume
+     - Verilator, Icarus
+   * - ``top_first_read``
+     - 16, 256
+     - the first job after reset and the first job after a reset with loads and stores in flight,
+       each rung with ``INIT_DONE`` already set and the data memory answering in 20 cycles: the
+       first read burst of the job's first LOAD within 300 cycles of the doorbell, and the job's
+       product. The limb read is timed, not the descriptor fetch, because it is the first read
+       that needs the job admitted. Both reads came 141 cycles after their doorbells
      - Verilator, Icarus
    * - ``top_addr_window``
      - 16, 256

@@ -63,8 +63,10 @@ module lmf_mmu_ctl #(
   localparam CTX_W = `LMF_CTX_W;
   localparam VER_W = `LMF_MMU_VER_W;
   localparam STEP_W = `LMF_MMU_STEP_W;
-  localparam HADDR_W = `LMF_CTX_W + `LMF_HANDLE_W;
-  localparam HANDLE_ENTRIES = 1 << HADDR_W;
+  localparam CTXS = `LMF_CTXS;
+  localparam HANDLE_W = `LMF_HANDLE_W;
+  localparam HANDLES = `LMF_HANDLES;
+  localparam HADDR_W = CTX_W + HANDLE_W;
   localparam LATEST_W = 1 + VER_W + `LMF_LOGN_W + `LMF_PRIME_IDX_W;
   localparam LATEST_CODE_W = LATEST_W + 7;
   localparam COMMITTED_W = 1 + VER_W;
@@ -80,8 +82,9 @@ module lmf_mmu_ctl #(
   localparam DECQ_DEPTH = 8;
   localparam RELQ_CREDIT = 5;  // issued step, three stages and the push register
   localparam DECQ_CREDIT = 3;  // issued step and two stages
-  localparam [HADDR_W-1:0] HADDR_ONE = 1;
-  localparam [HADDR_W-1:0] HADDR_LAST = HANDLE_ENTRIES - 1;
+  localparam integer HANDLE_LAST_INDEX = HANDLES - 1;
+  localparam [HANDLE_W-1:0] HANDLE_ONE = 1;
+  localparam [HANDLE_W-1:0] HANDLE_LAST = HANDLE_LAST_INDEX[HANDLE_W-1:0];
 
   // REFERENCE OPERATIONS
   localparam [1:0] OP_INC = 2'd0;
@@ -92,16 +95,18 @@ module lmf_mmu_ctl #(
   localparam [REF_W-1:0] REF_SCRATCH = 8'd1;  // writer binding only
 
   // INIT
-  reg [HADDR_W-1:0] init_addr_reg;
-  reg               init_busy_reg;
+  // The handle table is banked by context so that all banks are cleared together after reset. The
+  // clear takes 256 cycles and ends before the scratchpad's at 256 pages and more.
+  reg [HANDLE_W-1:0] init_addr_reg;
+  reg                init_busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_addr_reg <= {HADDR_W{1'b0}};
+      init_addr_reg <= {HANDLE_W{1'b0}};
       init_busy_reg <= 1'b1;
     end else if (init_busy_reg) begin
-      init_addr_reg <= init_addr_reg + HADDR_ONE;
-      if (init_addr_reg == HADDR_LAST) init_busy_reg <= 1'b0;
+      init_addr_reg <= init_addr_reg + HANDLE_ONE;
+      if (init_addr_reg == HANDLE_LAST) init_busy_reg <= 1'b0;
     end
   end
 
@@ -199,7 +204,8 @@ module lmf_mmu_ctl #(
 
   // STAGE 0: TABLE READS
   wire [`LMF_MMU_KIND_W-1:0] s0_kind = `LMF_MMU_STEP_KIND(s0_step_reg);
-  wire [HADDR_W-1:0] s0_haddr = {`LMF_MMU_STEP_CTX(s0_step_reg), `LMF_MMU_STEP_HANDLE(s0_step_reg)};
+  wire [CTX_W-1:0] s0_ctx = `LMF_MMU_STEP_CTX(s0_step_reg);
+  wire [HANDLE_W-1:0] s0_handle = `LMF_MMU_STEP_HANDLE(s0_step_reg);
   wire s0_latest_read = s0_valid_reg && ((s0_kind == `LMF_MMU_B_SRC) || (s0_kind == `LMF_MMU_B_DST) ||
       (s0_kind == `LMF_MMU_SWEEP));
   wire s0_committed_read = s0_valid_reg && (((s0_kind == `LMF_MMU_R_DST) &&
@@ -307,18 +313,41 @@ module lmf_mmu_ctl #(
     latest_we ? latest_wcode : latest_rcode, committed_we ? committed_wcode : committed_rcode
   };
 
-  lmf_ram_1r1w #(
-      .DEPTH(HANDLE_ENTRIES),
-      .WIDTH(HANDLE_CODE_W)
-  ) u_handle (
-      .clk  (clk),
-      .re   (s0_latest_read || s0_committed_read),
-      .raddr(s0_haddr),
-      .rdata(handle_rcode),
-      .we   (latest_we || committed_we || init_busy_reg),
-      .waddr(init_busy_reg ? init_addr_reg : s1_haddr),
-      .wdata(init_busy_reg ? {HANDLE_CODE_W{1'b0}} : handle_wcode)
-  );
+  // handle table banks
+  wire                          handle_re = s0_latest_read || s0_committed_read;
+  wire                          handle_we = latest_we || committed_we;
+  wire [             CTX_W-1:0] s1_ctx = `LMF_MMU_STEP_CTX(s1_step_reg);
+  wire [CTXS*HANDLE_CODE_W-1:0] bank_rcode;
+  reg  [             CTX_W-1:0] read_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_ctx_reg <= {CTX_W{1'b0}};
+    end else if (handle_re) begin
+      read_ctx_reg <= s0_ctx;
+    end
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < CTXS; bank = bank + 1) begin : g_handle
+      localparam [CTX_W-1:0] BANK_CTX = bank;
+      lmf_ram_1r1w #(
+          .DEPTH(HANDLES),
+          .WIDTH(HANDLE_CODE_W)
+      ) u_handle (
+          .clk  (clk),
+          .re   (handle_re && (s0_ctx == BANK_CTX)),
+          .raddr(s0_handle),
+          .rdata(bank_rcode[bank*HANDLE_CODE_W+:HANDLE_CODE_W]),
+          .we   (init_busy_reg || (handle_we && (s1_ctx == BANK_CTX))),
+          .waddr(init_busy_reg ? init_addr_reg : s1_haddr[HANDLE_W-1:0]),
+          .wdata(init_busy_reg ? {HANDLE_CODE_W{1'b0}} : handle_wcode)
+      );
+    end
+  endgenerate
+
+  assign handle_rcode = bank_rcode[read_ctx_reg*HANDLE_CODE_W+:HANDLE_CODE_W];
 
   lmf_mmu_ecc_enc #(
       .WIDTH(BT_W)

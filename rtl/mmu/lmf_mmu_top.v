@@ -173,13 +173,18 @@ module lmf_mmu_top #(
   );
 
   // VERSION NUMBERS
-  // The free list is filled with every number after reset and takes back each released one.
+  // Numbers not used since reset come from a counter, and released numbers queue in the free list
+  // behind them. That is the order of a list filled with every number at reset, without the
+  // VERSIONS cycles the fill would hold off the first admission.
   wire                          ctl_init_done;
   wire                          pool_init_done;
-  reg                           vid_init_busy_reg;
-  reg  [             VER_W-1:0] vid_init_reg;
+  reg                           fresh_valid_reg;
+  reg  [             VER_W-1:0] fresh_version_reg;
+  wire                          list_valid;
+  wire [        VID_CODE_W-1:0] list_code;
+  wire [             VER_W-1:0] list_version;
+  wire                          list_bad;
   wire                          vid_head_valid;
-  wire [        VID_CODE_W-1:0] vid_head_code;
   wire [             VER_W-1:0] vid_version;
   wire                          vid_bad;
   wire                          unused_vid_corrected;
@@ -188,24 +193,24 @@ module lmf_mmu_top #(
   wire [             VER_W-1:0] vdone_version;
   wire [             CTX_W-1:0] vdone_ctx;
   wire [        VID_CODE_W-1:0] vid_push_code;
-  wire                          vid_ready;
+  wire                          unused_vid_ready;
   wire [$clog2(VERSIONS+1)-1:0] unused_vid_count;
-  wire                          init_done = ctl_init_done && pool_init_done && !vid_init_busy_reg;
+  wire                          init_done = ctl_init_done && pool_init_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      vid_init_busy_reg <= 1'b1;
-      vid_init_reg      <= {VER_W{1'b0}};
-    end else if (vid_init_busy_reg && vid_ready) begin
-      vid_init_reg <= vid_init_reg + VID_ONE;
-      if (vid_init_reg == VID_LAST) vid_init_busy_reg <= 1'b0;
+      fresh_valid_reg   <= 1'b1;
+      fresh_version_reg <= {VER_W{1'b0}};
+    end else if (fresh_valid_reg && vid_pop) begin
+      fresh_version_reg <= fresh_version_reg + VID_ONE;
+      if (fresh_version_reg == VID_LAST) fresh_valid_reg <= 1'b0;
     end
   end
 
   lmf_mmu_ecc_enc #(
       .WIDTH(VER_W)
   ) u_vid_enc (
-      .data(vid_init_busy_reg ? vid_init_reg : vdone_version),
+      .data(vdone_version),
       .code(vid_push_code)
   );
 
@@ -215,23 +220,27 @@ module lmf_mmu_top #(
   ) u_vid (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(vid_init_busy_reg || vdone_valid),
-      .s_ready(vid_ready),
+      .s_valid(vdone_valid),
+      .s_ready(unused_vid_ready),
       .s_data (vid_push_code),
-      .m_valid(vid_head_valid),
-      .m_ready(vid_pop || (vid_head_valid && vid_bad)),
-      .m_data (vid_head_code),
+      .m_valid(list_valid),
+      .m_ready(!fresh_valid_reg && (vid_pop || (list_valid && list_bad))),
+      .m_data (list_code),
       .count  (unused_vid_count)
   );
 
   lmf_mmu_ecc_dec #(
       .WIDTH(VER_W)
   ) u_vid_dec (
-      .code         (vid_head_code),
-      .data         (vid_version),
+      .code         (list_code),
+      .data         (list_version),
       .corrected    (unused_vid_corrected),
-      .uncorrectable(vid_bad)
+      .uncorrectable(list_bad)
   );
+
+  assign vid_head_valid = fresh_valid_reg || list_valid;
+  assign vid_version    = fresh_valid_reg ? fresh_version_reg : list_version;
+  assign vid_bad        = !fresh_valid_reg && list_bad;
 
   // BIND
   wire [  CTXS-1:0] closing;
@@ -643,7 +652,9 @@ module lmf_mmu_top #(
   assign bind_err_code = bind_unmapped_reg ? `LMF_FAULT_UNMAPPED : `LMF_FAULT_PARAM;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_top = ^{prel_ready, unused_unreserved, unused_vid_count, unused_vid_corrected};
+  wire unused_top = ^{
+      prel_ready, unused_unreserved, unused_vid_count, unused_vid_corrected, unused_vid_ready
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
