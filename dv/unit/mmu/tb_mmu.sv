@@ -1243,8 +1243,9 @@ module tb_mmu;
             bad_bind = 1;
             base0 = BAD_HANDLE;
             base1 = 0;
-            // half of them name mapped runs under the wrong prime index instead
-            if (rnd(2) == 0) begin
+            // Half of them name mapped runs under the wrong prime index instead, and all of them
+            // until one such bind has been refused, because they are rare and the run needs one.
+            if ((n_bind_param == 0) || (rnd(2) == 0)) begin
               base0 = find_run(cx, c0, logn, 0);
               base1 = find_run(cx, c1, logn, 0);
               if ((base0 == NONE) || (base1 == NONE)) begin
