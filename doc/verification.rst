@@ -146,6 +146,9 @@ decimal.
      - checks every beat listed in an expected image against data memory
    * - ``measure``, ``figure``
      - doorbell-to-record cycle counts and their differences against a limit
+   * - ``rate NAME A B COUNT LIMIT``
+     - slot ``A`` less slot ``B`` over ``COUNT`` operations, which fails when it is missing, zero,
+       negative or above ``LIMIT`` cycles per operation
    * - ``guard``, ``guard_check``
      - counts data-master bursts that touch a range
    * - ``record_guard LO HI``
@@ -229,9 +232,19 @@ record fails the test. A measurement that is missing, zero or negative also fail
 
 The cold NTT figure is the job with one transform less the job with none, with ``TW_INVAL`` written
 first. The prefetched figure is the job with two dependent in-place transforms less the job with one,
-so the second transform finds its table in a slot. The product figure is the job with one ``MUL``
-less the job with none. Each figure still contains one expansion (at least 8 cycles) that the targets
-do not count, so the measurement is conservative. The figures are printed as ``figure`` lines.
+so the second transform finds its table in a slot. Each NTT figure still contains one expansion (at
+least 8 cycles) that the target does not count, so the measurement is conservative.
+
+The element-wise product target is a rate, 90 % of the peak of one row per cycle, so 284 cycles for the
+256 rows of a 65,536-word limb at 256 lanes. The ``mul_65536`` figure is the job with eight products
+less the job with none, divided by eight. The eight products read the same two resident limbs and
+each writes its own handle, so none waits for another. The figure still holds one pipeline fill,
+one retire and the release of the eight results at JOB_END, spread over the eight products. The job
+with one product less the job with none is printed as ``mul_65536_latency``, which has no target.
+These jobs need ten limbs, so both target tests run at the full 2,048 pages.
+
+``top_mul_rate`` runs the same case at 16 lanes on 4,096-word limbs, which also have 256 rows, and
+holds it to the same 284 cycles. It is a proxy in CI for the 256-lane test and not the target.
 
 .. list-table:: Figures at 256 lanes (``make top-target``)
    :header-rows: 1
@@ -245,14 +258,27 @@ do not count, so the measurement is conservative. The figures are printed as ``f
    * - ``ntt_65536_prefetched``
      - 4,719 cycles
      - 4,800
-   * - ``mul_65536``
-     - 296 cycles
-     - 284
 
-The product misses its target by 12 cycles. The figure contains the expansion and issue of the
-``MUL`` descriptor, which the unit-level figure of ``dv/unit/mau_target`` (from issue to completion)
-does not. A 16-lane copy of the test at 4,096 points, which also has 256 rows, gave the same 296
-cycles.
+The NTT figures were measured at 256 pages, before both target tests moved to 2,048 pages, and have
+not been measured at 2,048. The reworked ``top_target_mul`` has not been run at 256 lanes. Its
+build was started under the machine-wide lock but was stopped before its C++ compile, because the
+machine was too loaded for it to finish in time.
+
+.. list-table:: Proxy figures at 16 lanes (``top_mul_rate``)
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - limit
+   * - ``mul_4096``
+     - 325.25 cycles per product
+     - 284
+   * - ``mul_4096_latency``
+     - 296 cycles
+     - none
+
+Eight back-to-back products take longer each than a single product does alone, so the proxy fails and
+is listed in ``dv/known_failing.txt``. The proxy gave the same figures in Verilator and Icarus.
 
 Tests
 -----
@@ -487,14 +513,20 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        ``NTT_INV``, ``ADD`` and ``SUB``, some with a follow-up job), doorbells in random order,
        random latency and backpressure on both masters; every record and result against the model
      - Verilator
+   * - ``top_mul_rate``
+     - 16, 1,024
+     - proxy of ``top_target_mul`` on 4,096-word limbs: eight back-to-back products at most 284
+       cycles each, the single-product latency printed, and the result
+     - Verilator
    * - ``top_target_ntt``
-     - 256, 256
+     - 256, 2,048
      - 65,536-point forward NTT of a resident limb, cold and prefetched, each at most 4,800 cycles,
        and the transform result
      - Verilator
    * - ``top_target_mul``
-     - 256, 256
-     - element-wise product of two resident 65,536-word limbs in at most 284 cycles, and the result
+     - 256, 2,048
+     - eight back-to-back element-wise products of two resident 65,536-word limbs at most 284
+       cycles each, the single-product latency printed, and the result
      - Verilator
 
 Containment checks
@@ -786,8 +818,9 @@ A few figures from these runs:
 
 The 256-lane target tests run under ``make top-target`` and are not part of ``make test``, because
 their build takes most of an hour. Verilator took 293 s and 2.3 GB to write 426 MB of C++ for it.
-``top_target_ntt`` passed (4,692 cycles cold and 4,719 prefetched against 4,800), and
-``top_target_mul`` gave the model's product in 296 cycles against 284.
+At 256 pages ``top_target_ntt`` passed (4,692 cycles cold and 4,719 prefetched against 4,800), and
+the single-product form of ``top_target_mul`` gave the model's product in 296 cycles against 284.
+Neither has been run since both moved to 2,048 pages.
 
 The following top-level tests have not landed:
 

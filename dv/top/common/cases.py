@@ -571,3 +571,59 @@ def mixed_case(outdir, contexts, seed):
     bench.line("idle data 16 4000")
     bench.save()
     print(f"{len(runs)} jobs on {contexts} contexts, peaks {[job.peak for _, job, _ in runs]}")
+
+
+def mul_rate_case(outdir, lanes, pages, degree, products, limit, seed):
+    """Element-wise products of two resident limbs: one checked, then single and back-to-back runs."""
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    bench.start()
+    bench.line("latency data 200 200")
+    logn = degree.bit_length() - 1
+    limb = 4 * degree
+
+    q = m.ntt_primes(31, degree)[0]
+    params = cmd.ParamSet(logn, [bench.prime(q, m.primitive_root_2n(q, degree), degree)])
+    inputs = bench.random_limbs(2, degree, q)
+    inputs_addr = bench.put_limbs(inputs)
+    out = bench.buffer(limb, output=True)
+    ctx = bench.context(0)
+
+    # RESULT
+    # The checked job runs first, so the measured jobs find the block past its start-up after reset.
+    ctx.begin(0xD0, params)
+    ctx.add(cmd.load(0, inputs_addr, logn, cnt=1, stride=limb))
+    ctx.add(cmd.uop("MUL", dst=2, src0=0, src1=1, logn=logn))
+    ctx.add(cmd.store(2, out, logn))
+    result = ctx.end()
+    ctx.doorbell()
+    ctx.wait_record(result.record, timeout=100000)
+    bench.compare([(out, limb)])
+    if not (bench.data.read_words(out, degree) == m.mont_mul(inputs[0], inputs[1], q)).all():
+        raise ValueError("model product differs from the reference")
+
+    # MEASUREMENTS
+    # Each job loads both limbs and waits until they are resident, then rings for its products and
+    # JOB_END. Every product writes its own handle, so none waits for another. No read of the input
+    # limbs may fall between the second doorbell and the record.
+    def measured_job(number, count, figure):
+        ctx.begin(number, params)
+        ctx.add(cmd.load(0, inputs_addr, logn, cnt=1, stride=limb))
+        ctx.doorbell()
+        bench.line("idle data 200 100000")
+        bench.line(f"guard {inputs_addr:x} {inputs_addr + 2 * limb:x}")
+        for k in range(count):
+            ctx.add(cmd.uop("MUL", dst=2 + k, src0=0, src1=1, logn=logn))
+        job = ctx.end()
+        ctx.doorbell()
+        ctx.wait_record(job.record, timeout=100000)
+        bench.line("guard_check 0")
+        bench.line(f"measure {figure}")
+        return job
+
+    measured_job(0xD1, 0, 0)
+    measured_job(0xD2, 1, 1)
+    run = measured_job(0xD3, products, 2)
+    bench.line(f"figure mul_{degree}_latency 1 0 0")
+    bench.line(f"rate mul_{degree} 2 0 {products} {limit}")
+    bench.save()
+    print(f"peak {result.peak} pages for the checked job, {run.peak} for the run of {products}")

@@ -1095,6 +1095,26 @@ module lmf_top_harness #(
           report($sformatf("%s lacks one of its measurements", name));
         else if (d <= 0) report($sformatf("%s is %0d cycles, not a duration", name, d));
         else if (c > 0 && d > c) report($sformatf("%s takes %0d cycles, limit %0d", name, d, c));
+      end else if (command == "rate") begin
+        // Per-operation time of a run of operations, as the difference of two measurements over
+        // the operation count, checked without rounding.
+        void'($sscanf(text, "%s %s %d %d %d %d", command, name, a, b, c, e));
+        d = figure[a] - figure[b];
+        if (c > 0 && d > 0)
+          $display(
+              "figure %s = %0d.%02d cycles per operation over %0d (limit %0d)",
+              name,
+              d / c,
+              (d % c) * 100 / c,
+              c,
+              e
+          );
+        if (c <= 0) report($sformatf("%s has no operation count", name));
+        else if (figure[a] < 0 || figure[b] < 0)
+          report($sformatf("%s lacks one of its measurements", name));
+        else if (d <= 0) report($sformatf("%s is %0d cycles for %0d, not a duration", name, d, c));
+        else if (d > e * c)
+          report($sformatf("%s takes %0d cycles for %0d, limit %0d each", name, d, c, e));
       end else if (command == "watch") begin
         void'($sscanf(text, "%s %s %h %h", command, word, a, b));
         watch_write = word == "write";

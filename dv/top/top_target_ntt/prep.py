@@ -8,7 +8,7 @@ from lmfmodel import bench as b  # noqa: E402
 from lmfmodel import command as cmd  # noqa: E402
 
 LANES = 256
-PAGES = 256
+PAGES = 2048
 DEGREE = 65536
 LOGN = 16
 LIMB = 4 * DEGREE
