@@ -278,7 +278,12 @@ machine was too loaded for it to finish in time.
      - none
 
 Eight back-to-back products take longer each than a single product does alone, so the proxy fails and
-is listed in ``dv/known_failing.txt``. The proxy gave the same figures in Verilator and Icarus.
+is listed in ``dv/known_failing.txt``. The proxy gave the same figures in Verilator and Icarus. A
+trace of the MAU's scratchpad ports shows why. The first product reads and writes its 256 rows
+without a gap. From the second product on, both read streams and the write stream idle together one
+cycle in five, which is one cycle per page of 4 rows, so a product takes about 329 cycles from one
+completion to the next. The scratchpad never held off a MAU request in that trace, so the gap
+comes from the MAU's own stream gating. The cause has not been found.
 
 Tests
 -----
