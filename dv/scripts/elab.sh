@@ -10,7 +10,7 @@ log=$buildroot/$(basename "${sources%.*}")${params:+_${params//[=,]/_}}.log
 mkdir -p "$buildroot"
 
 fail() {
-  echo "FAIL  elab $top ($sources${params:+ $params}): $1"
+  echo "FAIL  elab $top ($sources${params:+ $params}, $SECONDS s): $1"
   exit 1
 }
 
@@ -31,4 +31,4 @@ if ! yosys -q -l "$log" -p "tcl syn/read_design.tcl; proc; flatten; opt_clean;
     check -assert -nolatches -noinit" > /dev/null 2>&1; then
   fail "$(grep -m 1 -E 'ERROR|Warning' "$log" | cut -c 1-120), $log"
 fi
-echo "pass  elab $top ($sources${params:+ $params})"
+echo "pass  elab $top ($sources${params:+ $params}, $SECONDS s)"

@@ -10,7 +10,7 @@ log=$buildroot/$(basename "${sources%.*}")${params:+_${params//[=,]/_}}.log
 mkdir -p "$buildroot"
 
 fail() {
-  echo "FAIL  lint $top ($sources${params:+ $params}): $1"
+  echo "FAIL  lint $top ($sources${params:+ $params}, $SECONDS s): $1"
   exit 1
 }
 
@@ -36,4 +36,4 @@ if ! slang --quiet --std 1364-2005 -Werror --top "$top" "${overrides[@]}" \
     +incdir+rtl/include "${files[@]}" >> "$log" 2>&1; then
   fail "slang, $log"
 fi
-echo "pass  lint $top ($sources${params:+ $params})"
+echo "pass  lint $top ($sources${params:+ $params}, $SECONDS s)"
