@@ -15,9 +15,11 @@ COMMON_MODULES := $(sort $(wildcard rtl/common/lmf_*.v))
 BUILDS := $(foreach list,$(FILE_LISTS),$(shell sed -n '1s|^// *top: *||p' $(list)):$(list)) \
 	$(foreach module,$(COMMON_MODULES),$(basename $(notdir $(module))):$(module))
 
-# The whole block goes first. It is the longest lint by far, and the other builds run beside it.
+# The whole block goes first. It is the longest lint by far, so its Verilator and slang runs are
+# separate jobs, and the other builds run beside them.
 TOP_BUILD := lmf_top:rtl/lmf.f
 BUILDS := $(filter $(TOP_BUILD),$(BUILDS)) $(filter-out $(TOP_BUILD),$(BUILDS))
+LINT_BUILDS := $(foreach build,$(BUILDS),$(if $(filter $(TOP_BUILD),$(build)),$(build)::verilator $(build)::slang,$(build)))
 
 # Elab reads the file lists at the reduced lane count, which read_slang ignores on a top without
 # that parameter. The checks concern structure that every lane repeats, and at full size the NTT
@@ -56,7 +58,7 @@ top-target:
 
 lint:
 	@test -n "$(strip $(BUILDS))" || { echo "FAIL  lint: no builds under rtl/"; exit 1; }
-	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 dv/scripts/lint.sh build/lint | sort -k 3
+	@printf '%s\n' $(LINT_BUILDS) | xargs -P $(JOBS) -n 1 dv/scripts/lint.sh build/lint | sort -k 3
 
 elab:
 	@test -n "$(strip $(BUILDS))" || { echo "FAIL  elab: no builds under rtl/"; exit 1; }
