@@ -25,7 +25,12 @@ LINT_BUILDS := $(foreach build,$(BUILDS),$(if $(filter $(TOP_BUILD),$(build)),$(
 # that parameter. The checks concern structure that every lane repeats, and at full size the NTT
 # unit alone needs 7 minutes and 6 GB.
 REDUCED := $(subst $(space),$(comma),$(strip $(REDUCED_PARAMS)))
-ELAB_BUILDS := $(foreach build,$(BUILDS),$(build)$(if $(filter %.f,$(build)),:$(REDUCED)))
+
+# The permutation unit takes the longest after the whole block, so it starts beside it.
+PERM_BUILD := lmf_perm_top:rtl/perm/perm.f
+ELAB_ORDER := $(filter $(TOP_BUILD),$(BUILDS)) $(filter $(PERM_BUILD),$(BUILDS)) \
+	$(filter-out $(TOP_BUILD) $(PERM_BUILD),$(BUILDS))
+ELAB_BUILDS := $(foreach build,$(ELAB_ORDER),$(build)$(if $(filter %.f,$(build)),:$(REDUCED)))
 
 # UNIT SYNTHESIS
 SYNTH_UNITS := \
