@@ -196,8 +196,12 @@ mutate() {
 }
 export -f mutate
 
-# Rows of the slowest tests start first.
-awk -F '\t' -v OFS='\t' 'NR == FNR { time[$1] = $3; next } { n = split($8, part, "/"); print time[part[n]] + 0, $0 }' \
+# Rows with an equivalence proof start first, because the proof runs after the test, and then the
+# rows of the slowest tests.
+awk -F '\t' -v OFS='\t' 'NR == FNR { split($0, base, " "); time[base[1]] = base[3]; next } {
+  n = split($8, part, "/")
+  print ($9 ~ /^equivalent:/ ? 1000000 : 0) + time[part[n]], $0
+}' \
   "$root/base.txt" "$rows" | sort -s -t $'\t' -k 1,1nr | cut -f 2- | tr '\n' '\0' \
   | xargs -0 -r -P "$jobs" -n 1 bash -c 'mutate "$0"'
 
