@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import bfv_mod_switch_case  # noqa: E402
 
-bfv_mod_switch_case(sys.argv[1], 16, 512, 1024, 3, 0x1503)
+bfv_mod_switch_case(sys.argv[1], 16, 2048, 1024, 3, 0x1503)

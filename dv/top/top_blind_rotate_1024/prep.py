@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from tfhe_cases import blind_rotate_case  # noqa: E402
 
-blind_rotate_case(sys.argv[1], 16, 512, 1024, 7, 3, 5, 3, 0x1801)
+blind_rotate_case(sys.argv[1], 16, 2048, 1024, 7, 3, 5, 3, 0x1801)

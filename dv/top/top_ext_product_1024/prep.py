@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from cases import ext_product_case  # noqa: E402
 
-ext_product_case(sys.argv[1], 16, 512, 1024, 7, 3, True, 0x1024)
+ext_product_case(sys.argv[1], 16, 2048, 1024, 7, 3, True, 0x1024)

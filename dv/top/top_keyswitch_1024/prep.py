@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import keyswitch_case  # noqa: E402
 
-keyswitch_case(sys.argv[1], 16, 512, 1024, 4, 0x1201)
+keyswitch_case(sys.argv[1], 16, 2048, 1024, 4, 0x1201)

@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from tfhe_cases import lwe_keyswitch_case  # noqa: E402
 
-lwe_keyswitch_case(sys.argv[1], 16, 512, 1024, 256, 7, 3, [(0, 3), (1022, 2)], 0x1901)
+lwe_keyswitch_case(sys.argv[1], 16, 2048, 1024, 256, 7, 3, [(0, 3), (1022, 2)], 0x1901)

@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import mod_lower_case  # noqa: E402
 
-mod_lower_case(sys.argv[1], 16, 512, 1024, 3, 2, 0x1501)
+mod_lower_case(sys.argv[1], 16, 2048, 1024, 3, 2, 0x1501)

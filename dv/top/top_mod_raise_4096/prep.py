@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import mod_raise_case  # noqa: E402
 
-mod_raise_case(sys.argv[1], 16, 1024, 4096, 3, 0x1402)
+mod_raise_case(sys.argv[1], 16, 2048, 4096, 3, 0x1402)

@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import rescale_case  # noqa: E402
 
-rescale_case(sys.argv[1], 16, 512, 1024, 4, 2, 0x1301)
+rescale_case(sys.argv[1], 16, 2048, 1024, 4, 2, 0x1301)

@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from tfhe_cases import sample_extract_case  # noqa: E402
 
-sample_extract_case(sys.argv[1], 16, 512, 2048, 0x1A02)
+sample_extract_case(sys.argv[1], 16, 2048, 2048, 0x1A02)

@@ -9,7 +9,7 @@ from lmfmodel import bench as b  # noqa: E402
 from lmfmodel import command as cmd  # noqa: E402
 
 LANES = 16
-PAGES = 512
+PAGES = 2048
 DEGREE = 1024
 LOGN = 10
 LIMB = 4 * DEGREE
