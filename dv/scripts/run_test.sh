@@ -34,7 +34,8 @@ if [ -f "$testdir/test.f" ]; then
   params=()
   groups=()
   image=$out/obj
-  optimize=-O0
+  cflags=(-CFLAGS -O0)
+  makeflags=()
 else
   lanes=$(printf '%s\n' "${args[@]}" | sed -n 's/^+lanes=//p')
   pages=$(printf '%s\n' "${args[@]}" | sed -n 's/^+pages=//p')
@@ -46,20 +47,40 @@ else
   groups=(--output-groups $((lanes / 16)))
   image=$buildroot/$sim/lmf_top_${lanes}x$pages
   args+=(+test="$name")
-  optimize=-O1
+  cflags=()
+  makeflags=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 fi
 
 # BUILD
 # Unit tests compile their C++ at -O0, because most of them simulate for seconds and at -Os or -O1
-# the compiler takes longer than the simulations save. A shared top-level build serves a dozen runs
-# of tens of thousands of cycles each, which run about five times faster at -O1. CXX_OPT overrides
-# both.
+# the compiler takes longer than the simulations save. A shared top-level build serves dozens of runs
+# of tens of thousands of cycles each, which run about five times faster at -O1. Its slow part
+# (constructors and initial settling, run once) stays at -O0. CXX_OPT overrides all of these.
+if [ -n "${CXX_OPT:-}" ]; then
+  cflags=(-CFLAGS "$CXX_OPT")
+  makeflags=()
+fi
+
+# The Verilator runtime library takes most of the compile time of a small unit test, so it is
+# compiled once per set of flags under $buildroot/verilator/runtime/ and copied into later builds.
+# The copies are touched, because the library depends on the model's makefile.
+runtime=$buildroot/verilator/runtime/$(printf '%s ' "${cflags[@]}" "${makeflags[@]}" | md5sum | cut -c 1-12)
 build() {
   case $sim in
     verilator)
-      verilator --binary --timing --assert -O2 -CFLAGS "${CXX_OPT:-$optimize}" -j "${BUILD_JOBS:-1}" \
-        -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -DLMF_SVA --top-module $top \
-        "${params[@]/#/-G}" -Mdir "$image" "${groups[@]}" "${files[@]}" "${sva[@]}"
+      verilator --cc --exe --main --timing --assert -O2 "${cflags[@]}" \
+        --verilate-jobs "${BUILD_JOBS:-1}" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -DLMF_SVA \
+        --top-module $top "${params[@]/#/-G}" -Mdir "$image" "${groups[@]}" "${files[@]}" "${sva[@]}" \
+        || return 1
+      if [ -d "$runtime" ]; then
+        cp "$runtime"/verilated* "$image"/ && touch "$image"/verilated*.o || return 1
+      fi
+      make -C "$image" -f "V$top.mk" -j "${BUILD_JOBS:-1}" "${makeflags[@]}" || return 1
+      if [ ! -d "$runtime" ]; then
+        mkdir -p "$runtime.$$"
+        cp "$image"/verilated*.o "$image"/verilated*.d "$runtime.$$"/ && mv -T "$runtime.$$" "$runtime" 2> /dev/null
+        rm -rf "$runtime.$$"
+      fi
       ;;
     icarus)
       iverilog -g2012 -o "$image/sim.vvp" -s $top "${params[@]/#/-P$top.}" "${files[@]}"
@@ -71,19 +92,21 @@ build() {
 # others wait on its lock. A standalone run always builds afresh.
 stamp=${SUITE_RUN:-$$}
 mkdir -p "$image"
+start=$SECONDS
 (
   flock 9
   if [ "$(cat "$image/stamp" 2> /dev/null)" != "$stamp" ]; then
     rm -f "$image/built"
     build > "$image/build.log" 2>&1 && touch "$image/built"
     echo "$stamp" > "$image/stamp"
+    echo "build $image in $((SECONDS - start)) s" >> "$log"
   fi
 ) 9> "$image.lock"
 if [ ! -f "$image/built" ]; then
   cat "$image/build.log" >> "$log"
   fail build
 fi
-echo "build $image" >> "$log"
+echo "build $image ready after $((SECONDS - start)) s" >> "$log"
 
 case $sim in
   verilator) run=("$image/V$top") ;;
@@ -92,8 +115,10 @@ esac
 
 # RUN
 # A hung simulation is killed so that the suite always ends.
+start=$SECONDS
 timeout "${TEST_TIMEOUT:-1200}" "${run[@]}" +casedir="$out/cases" "${args[@]}" >> "$log" 2>&1
 rc=$?
+echo "run in $((SECONDS - start)) s" >> "$log"
 if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL\|%Error\|Assertion failed\|%Fatal" "$log"; then
   exit 0
 fi
