@@ -288,83 +288,83 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        words
      - Verilator, Icarus
    * - ``top_ext_product_1024``
-     - 16, 512
+     - 16, 2,048
      - one job: LOAD of an RLWE ciphertext, EXT_PRODUCT through the shipped microcode with l = 3 and
        the output in place, STORE, JOB_END; random latency and backpressure on both masters; stored
        ciphertext, record, context status, ``IRQ_STATUS`` and the ``irq`` pin
      - Verilator
    * - ``top_ext_product_2048``
-     - 16, 512
-     - the same at N = 2,048 with l = 2 and a separate output run, at 448 of 512 pages
+     - 16, 2,048
+     - the same at N = 2,048 with l = 2 and a separate output run, with a peak of 448 pages
      - Verilator
    * - ``top_cmux_1024``, ``top_cmux_2048``
-     - 16, 512
+     - 16, 2,048
      - one job at N = 1,024 (l = 3) and 2,048 (l = 2): LOAD of d0 and d1, ``CMUX`` with a selector
        of 1 into a new run, with a selector of 0 in place of d0 and with a selector of 1 in place of
        d1, each STOREd; all three outputs, and each decrypts in the model to the message it selects.
-       The 2,048-point job declares all 512 pages.
+       The 2,048-point job declares 512 pages.
      - Verilator
    * - ``top_sample_extract_1024``, ``top_sample_extract_2048``
-     - 16, 512
+     - 16, 2,048
      - ``SAMPLE_EXTRACT`` of samples 0 to 2 and of N - 2 and N - 1 in two commands: every mask and
        both body limbs, each sample decrypting in the model to its message coefficient
      - Verilator
    * - ``top_blind_rotate_1024``, ``top_blind_rotate_2048``
-     - 16, 512
+     - 16, 2,048
      - LOAD of an accumulator and an LWE mask, ``RDIV`` of the mask to modulus 2N, ``BLIND_ROTATE``
        of indices 5 to 7 (l = 3) and 2,046 and 2,047 (l = 2), STORE. The model's accumulator
        decrypts to the test polynomial times X^(sum of a_i s_i - b). Needs ``MONO_SUB_INDIRECT``.
      - Verilator
    * - ``top_lwe_keyswitch_1024``, ``top_lwe_keyswitch_2048``
-     - 16, 512
+     - 16, 2,048
      - LOAD of an LWE mask of dimension N and an accumulator holding the body, ``LWE_KEYSWITCH`` of
        indices 0 to 2 and N - 2 and N - 1 in two commands to n = N / 4 (l = 3 at N = 1,024, l = 2
        at N = 2,048), STORE. The model's result decrypts under the small key to the body minus the
        switched part of the inner product. Needs ``MAC_BROADCAST``.
      - Verilator
    * - ``top_rescale_1024``, ``top_rescale_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - LOAD of a CKKS ciphertext of 4 primes (N = 1,024) or 3 primes (N = 4,096) in evaluation form,
        ``RESCALE`` in place twice or once, each followed by a FREE of the dropped pair, STORE. The
        model's result equals round(c / q) done on the integers and decodes within the bound. The
-       4,096-point job declares all 1,024 pages.
+       4,096-point job declares 1,024 pages.
      - Verilator
    * - ``top_mod_lower_1024``, ``top_mod_lower_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - ``MOD_LOWER`` of a 3-prime ciphertext to 2 primes into a new run, FREE of the input, STORE;
        the pairs are the input's and decode within the bound
      - Verilator
    * - ``top_mod_raise_1024``, ``top_mod_raise_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - ``MOD_RAISE`` of a ciphertext of prime 0 to 3 primes into a new run, STORE. The model's result
        equals the centred lift done directly, and its phase modulo q_0 decodes within the bound.
      - Verilator
    * - ``top_bfv_mod_switch_1024``, ``top_bfv_mod_switch_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - LOAD of a 3-prime BFV ciphertext with plaintext modulus 65,537, ``MOD_LOWER`` through
        sequence 14 in place, FREE of the dropped pair, STORE. The model's result equals round(c / q)
        done on the integers and decrypts to the plaintext.
      - Verilator
    * - ``top_keyswitch_1024``, ``top_keyswitch_4096``
-     - 16, 512 and 16, 2,048
+     - 16, 2,048
      - LOAD of a random d over 3 primes (N = 1,024) or 2 primes (N = 4,096), ``KEYSWITCH`` with a
        relinearization key (s' = s^2) over those primes and P, ``RESCALE`` by P, STORE. The model's
        result decrypts to d s^2 within the key noise over P plus the rounding.
      - Verilator
    * - ``top_cmult_1024``, ``top_cmult_4096``
-     - 16, 512 and 16, 2,048
+     - 16, 2,048
      - LOAD of two CKKS ciphertexts at scale 2^30 over 3 primes (N = 1,024) or 2 primes
        (N = 4,096), ``CMULT``, ``RESCALE`` by P, ``RESCALE`` by the last prime of Q, STORE. The
        model's result decodes to the product of the slots within the bound.
      - Verilator
    * - ``top_rotate_1024``, ``top_rotate_4096``
-     - 16, 512 and 16, 2,048
+     - 16, 2,048
      - ``ROTATE`` by 3 slots (N = 1,024, 3 primes) or 1 slot (N = 4,096, 2 primes) with its key
        for s(X^k), ``RESCALE`` by P, STORE. The model's result decodes to the rotated slots within
        the bound.
      - Verilator
    * - ``top_sequence_fault``
-     - 16, 512
+     - 16, 2,048
      - the test's own microcode: a sequence entry that faults with ``LMF_FAULT_PARAM`` when expanded,
        right after a one-limb ``KEY_LOAD``, a two-limb ``KEY_LOAD`` and a two-limb ``LOAD``; fault
        record, ``CTX_STATUS``, error log entry and detail, fault clear, then a good job
@@ -1049,21 +1049,54 @@ Test runs
 ``make test`` runs ``dv/scripts/run_all.sh``. It lists every test directory of ``dv/unit`` and
 ``dv/top`` with its simulators, runs the list ``JOBS`` at a time through ``dv/scripts/run_test.sh``
 and then the model self-check. It prints one line per test and simulator (``pass``, ``FAIL`` or
-``KNOWN`` with the log) and ends with ``N passed, N failed, N skipped``, the line that ``.ci/run``
-reads. A test whose preparation or build fails is reported as failed. A test named in
-``dv/known_failing.txt`` is reported as ``KNOWN`` and does not fail the run, so a test leaves that list
-as soon as it passes.
+``KNOWN``, with the run's seconds and, unless it passed, the log) and ends with
+``N passed, N failed, N skipped``, the line that ``.ci/run`` reads. A test whose preparation or build
+fails is reported as failed. A test named in ``dv/known_failing.txt`` is reported as ``KNOWN`` and
+does not fail the run, so a test leaves that list as soon as it passes. Each run log ends with the
+seconds spent on the build (or waiting for it) and on the simulation.
 
 A unit test is built from its own ``test.f`` and ``sva.f``. The top-level tests share one build of the
 harness for each simulator and pair of sizes, in ``build/test/<sim>/lmf_top_<LANES>x<PAGES>/``. The
 first test that needs a build makes it while the others wait on its lock, and a failed build fails
-every test that uses it. The runner puts those first tests and the Icarus top-level tests at the head
-of the list and the other top-level tests at its end.
+every test that uses it.
 
-Verilator runs with ``--binary --timing --assert -O2 -DLMF_SVA`` and one build job per test. The C++
-of a unit test is compiled at ``-O0`` and that of a shared top-level build at ``-O1``, and ``CXX_OPT``
-overrides both. We chose the levels from the following runs, each with one build job on the shared
-8-core host while other builds were running.
+The 16-lane top-level tests use two sizes, 256 and 2,048 pages, so ``make test`` makes two
+Verilator builds of the harness and one Icarus build. The 256-page build stays because several
+checks depend on that size:
+
+- ``top_free_hazard``, ``top_contain_poison_refill`` and the containment tests declare jobs of the
+  whole scratchpad, which must wait for every other page to return;
+- ``top_quota_wait`` sizes its waiting jobs against 256 free pages;
+- ``top_contain_poison_refill`` needs a patrol pass shorter than its slow reads;
+- ``top_regs`` and ``top_reset`` also run in Icarus, where each reset zeroes the scratchpad at one
+  page a cycle.
+
+The other 256-page tests were left at that size, since the build is made anyway.
+
+The release, throughput and shared-fill containment tests and the mixed stream need 2,048 pages. The
+command tests of CKKS, BFV and TFHE and ``top_sequence_fault`` ran at 512 or 1,024 pages only because
+their jobs needed more than 256, and they now run at 2,048. Their declared peaks, expected memory
+images and checks are unchanged, and a bigger free pool only lets their one job be admitted
+sooner. Two of them declared the whole of the smaller scratchpad (``top_cmux_2048`` at 512 pages
+and ``top_rescale_4096`` at 1,024). A job that declares every page is still run by
+``top_free_hazard`` and the containment tests.
+
+The list is ordered so that the long runs start first:
+
+#. the Icarus top-level test with the highest ``+max_cycles`` (``top_reset``), the longest run;
+#. the first Verilator top-level test of each size, which makes the shared build;
+#. the other Icarus top-level tests;
+#. the unit tests that run in Verilator only, the 256-lane ones among them;
+#. the other top-level tests, highest ``+max_cycles`` first;
+#. the remaining unit tests, which take seconds to a minute each.
+
+Verilator runs with ``--cc --exe --main --timing --assert -O2 -DLMF_SVA`` and one build job per
+test, and the runner then calls make on the generated makefile. The C++ of a unit test is compiled
+at ``-O0``. A shared top-level build compiles its fast code (``OPT_FAST``, the evaluation loop) and
+the runtime library at ``-O1`` and its slow code (``OPT_SLOW``, constructors and the initial settle,
+run once) at ``-O0``. ``CXX_OPT`` overrides all of these. We chose the levels from the following
+runs, each with one build job on the shared 8-core host while other builds were running. They were
+made before the slow code was split off, when ``-O1`` applied to the whole model.
 
 .. list-table::
    :header-rows: 1
@@ -1098,15 +1131,26 @@ overrides both. We chose the levels from the following runs, each with one build
      - 23.2 s
 
 At ``-O1`` a top-level test runs about five times faster than at ``-O0``, for about 270 s more per
-build. With more than forty top-level tests on four shared builds, many of them running 30,000 to
+build. With about fifty top-level tests on two shared builds, many of them running 30,000 to
 170,000 cycles, ``-O1`` gives the shorter run. Most unit simulations take under a second in
 Verilator, so the unit tests stay at ``-O0``. ``make top-target`` builds at ``-O1``, because its
 256-lane simulations run for minutes, and splits the model into 16 compiler units.
 
-Lint of ``lmf_top`` at full size takes 322 s, the NTT unit 47 s and every other build a few seconds,
-so lint starts with ``lmf_top`` and the rest run beside it. Linting the unit file lists at 16 lanes
-would not shorten the run on two cores, and slang rejects ``lmf_dma_store`` at 16 lanes (a shift by
-the whole width of its stage register), so the units are linted at full size.
+The Verilator runtime library (``verilated.cpp``, ``verilated_timing.cpp`` and
+``verilated_threads.cpp``) takes about 11 CPU seconds at ``-O0``, most of the build of a small unit
+test. The first build of each set of flags keeps its objects in ``build/test/verilator/runtime/``
+and later builds copy them in before make runs. The copies are touched, because the library
+objects depend on the model's makefile. With the copy, the ``skid`` unit test took 3.2 s of user time to
+build and run, against 13.4 s for ``fifo``, which compiled the library.
+
+Lint of ``lmf_top`` at full size takes 322 s, the NTT unit 47 s and every other build a few seconds.
+The Verilator and slang runs of ``lmf_top`` are two separate jobs that start first, and the rest run
+beside them. Linting the unit file lists at 16 lanes would not shorten the run on two cores, and slang
+rejects ``lmf_dma_store`` at 16 lanes (a shift by the whole width of its stage register), so the
+units are linted at full size.
+
+Elab starts ``lmf_top`` and then the permutation unit, the two longest builds, and the others run
+beside them.
 
 CI time
 ~~~~~~~
@@ -1216,7 +1260,9 @@ Running
 ~~~~~~~
 
 ``make mutants`` runs ``dv/scripts/mutants_run.sh`` on every row, ``JOBS`` at a time, and ``.ci/run``
-runs it after ``elab``. Ids given on the command line restrict the run.
+runs it after ``elab``. Ids given on the command line restrict the run. Rows with an ``equivalent:``
+note start first, because their proof runs after the test, and the other rows follow in the order of
+their test's unmutated run time, the slowest first.
 
 A row is found in its file by its old text, because other work moves lines while the table stays
 fixed. Text in comments is ignored, and of several matches the one nearest the recorded line is
