@@ -1094,9 +1094,12 @@ Verilator runs with ``--cc --exe --main --timing --assert -O2 -DLMF_SVA`` and on
 test, and the runner then calls make on the generated makefile. The C++ of a unit test is compiled
 at ``-O0``. A shared top-level build compiles its fast code (``OPT_FAST``, the evaluation loop) and
 the runtime library at ``-O1`` and its slow code (``OPT_SLOW``, constructors and the initial settle,
-run once) at ``-O0``. ``CXX_OPT`` overrides all of these. We chose the levels from the following
-runs, each with one build job on the shared 8-core host while other builds were running. They were
-made before the slow code was split off, when ``-O1`` applied to the whole model.
+run once) at ``-O0``. ``CXX_OPT`` overrides all of these. Compiled alone and without its
+precompiled header, the slow code of the 256-page harness took 25.8 s of user time at ``-O0`` and
+81.8 s at ``-O1``, while ``top_abort`` simulated in 2.6 s of CPU time on that build against 2.5 s and
+2.9 s on a build entirely at ``-O1``. We chose the levels from the following runs, each with one
+build job on the shared 8-core host while other builds were running. They were made before the slow
+code was split off, when ``-O1`` applied to the whole model.
 
 .. list-table::
    :header-rows: 1
@@ -1143,9 +1146,10 @@ and later builds copy them in before make runs. The copies are touched, because 
 objects depend on the model's makefile. With the copy, the ``skid`` unit test took 3.2 s of user time to
 build and run, against 13.4 s for ``fifo``, which compiled the library.
 
-Lint of ``lmf_top`` at full size takes 322 s, the NTT unit 47 s and every other build a few seconds.
-The Verilator and slang runs of ``lmf_top`` are two separate jobs that start first, and the rest run
-beside them. Linting the unit file lists at 16 lanes would not shorten the run on two cores, and slang
+The Verilator and slang runs of ``lmf_top`` at full size are two separate jobs that start first, and
+the rest run beside them. In the two-core run below, the Verilator lint of ``lmf_top`` took 227 s and
+its slang run 2 s, the scratchpad, NTT, arithmetic and permutation units 29 to 64 s each and every
+other build a few seconds, so the lint step lasts as long as the Verilator lint of ``lmf_top``. Linting the unit file lists at 16 lanes would not shorten the run on two cores, and slang
 rejects ``lmf_dma_store`` at 16 lanes (a shift by the whole width of its stage register), so the
 units are linted at full size.
 
@@ -1155,34 +1159,43 @@ beside them.
 CI time
 ~~~~~~~
 
-We ran ``bash .ci/run`` on clean clones of the merged tree, once on six cores (``taskset -c 2-7``,
-``JOBS=6``) and once on two (``taskset -c 0,1``, ``JOBS=2``) at the same time, on one 8-core host.
-For part of the two-core run, mutant and proof runs that were not pinned to cores also ran on the
-host. Both ran the tree before the last changes to the mutant table and the proofs, whose
-``make mutants`` then ran alone on the final tree.
+We ran ``.ci/run`` on a clean clone of this tree on two cores, with an empty ``HOME``:
+
+.. code-block:: sh
+
+   git clone <repository> clone && cd clone
+   HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 bash .ci/run
+
+The other six cores of the host were busy with other builds during the run. ``.ci/run`` prints the wall time and the CPU time (user and system) of each step.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - six cores
-     - two cores
+     - wall
+     - CPU
    * - ``make lint``
-     - 217 s
-     - 222 s
-   * - ``make test``, 120 runs
-     - 887 s
-     - 2,307 s
+     - 227 s
+     - 406 s
+   * - ``make test``, 121 runs
+     - 1,657 s
+     - 3,242 s
    * - ``make elab``
-     - 415 s
-     - 515 s
+     - 315 s
+     - 604 s
    * - ``make mutants``
-     - 378 s
-     - not measured on the final table
+     - 591 s
+     - 1,131 s
 
-The shared top-level builds (four sizes at ``-O1``), the two Icarus top-level runs and the 256-lane
-unit tests take most of ``make test``. Elab is led by ``lmf_top`` and the permutation unit at 16
-lanes.
+The longest runs of ``make test`` were ``top_reset`` in Icarus (325 s), ``perm_full`` (230 s), the
+two shared harness builds with their first tests (211 s and 213 s), ``ntt_target`` (210 s),
+``mau_target`` (172 s) and ``top_regs`` in Icarus (135 s). Every other run took under 100 s. Elab
+lasted as long as its ``lmf_top`` job (315 s), while the permutation unit (254 s) and then every other
+build ran on the second core.
+
+The whole run took 2,793 s (47 minutes) and ended with ``120 passed, 0 failed``. An earlier run of
+the tree with four harness sizes, before these changes, took 222 s for lint,
+2,307 s for test and 515 s for elab on two cores, and its mutants were not timed there.
 
 Mutation testing
 ----------------
