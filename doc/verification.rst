@@ -346,48 +346,48 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        words
      - Verilator, Icarus
    * - ``top_ext_product_1024``
-     - 16, 512
+     - 16, 2,048
      - one job: LOAD of an RLWE ciphertext, EXT_PRODUCT through the shipped microcode with l = 3 and
        the output in place, STORE, JOB_END; random latency and backpressure on both masters; stored
        ciphertext, record, context status, ``IRQ_STATUS`` and the ``irq`` pin
      - Verilator
    * - ``top_ext_product_2048``
-     - 16, 512
-     - the same at N = 2,048 with l = 2 and a separate output run, at 448 of 512 pages
+     - 16, 2,048
+     - the same at N = 2,048 with l = 2 and a separate output run, with a peak of 448 pages
      - Verilator
    * - ``top_cmux_1024``, ``top_cmux_2048``
-     - 16, 512
+     - 16, 2,048
      - one job at N = 1,024 (l = 3) and 2,048 (l = 2): LOAD of d0 and d1, ``CMUX`` with a selector
        of 1 into a new run, with a selector of 0 in place of d0 and with a selector of 1 in place of
        d1, each STOREd; all three outputs, and each decrypts in the model to the message it selects.
-       The 2,048-point job declares all 512 pages.
+       The 2,048-point job declares 512 pages.
      - Verilator
    * - ``top_sample_extract_1024``, ``top_sample_extract_2048``
-     - 16, 512
+     - 16, 2,048
      - ``SAMPLE_EXTRACT`` of samples 0 to 2 and of N - 2 and N - 1 in two commands: every mask and
        both body limbs, each sample decrypting in the model to its message coefficient
      - Verilator
    * - ``top_blind_rotate_1024``, ``top_blind_rotate_2048``
-     - 16, 512
+     - 16, 2,048
      - LOAD of an accumulator and an LWE mask, ``RDIV`` of the mask to modulus 2N, ``BLIND_ROTATE``
        of indices 5 to 7 (l = 3) and 2,046 and 2,047 (l = 2), STORE. The model's accumulator
        decrypts to the test polynomial times X^(sum of a_i s_i - b).
      - Verilator
    * - ``top_lwe_keyswitch_1024``, ``top_lwe_keyswitch_2048``
-     - 16, 512
+     - 16, 2,048
      - LOAD of an LWE mask of dimension N and an accumulator holding the body, ``LWE_KEYSWITCH`` of
        indices 0 to 2 and N - 2 and N - 1 in two commands to n = N / 4 (l = 3 at N = 1,024, l = 2
        at N = 2,048), STORE. The model's result decrypts under the small key to the body minus the
        switched part of the inner product.
      - Verilator
    * - ``top_sample_extract_corner_1024``
-     - 16, 512
+     - 16, 2,048
      - ``SAMPLE_EXTRACT`` of sample 0 alone and of sample N - 1 alone, and the same two samples by raw
        ``EXTRACT`` (the body limb as ``EXTRACT`` at 0 of ``EXTRACT`` at j); all four limbs of each,
        equal between the two forms and decrypting in the model to the message coefficient
      - Verilator
    * - ``top_blind_rotate_corner_1024``
-     - 16, 512
+     - 16, 2,048
      - ``MONO_INDIRECT`` of an accumulator by a mask word of 2N - 1 with ``IMM`` bits set above
        log2 N, STORE, then ``BLIND_ROTATE`` (l = 2) of indices 0 to 2 and 3 to 5 in two commands over
        the exponents 0, N, 2N - 1, 2N (which acts as 0), 7 * 2N + 5 (which acts as 5) and 2N - 1
@@ -395,7 +395,7 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        polynomial times the expected monomial. Needs ``MONO_INDIRECT`` and ``MONO_SUB_INDIRECT``.
      - Verilator
    * - ``top_bootstrap_1024``
-     - 16, 512
+     - 16, 2,048
      - a programmable bootstrap of one LWE sample with n = 16 and p = 4 through the job of the
        programmable bootstrap section, with l = 2 and base 2^7 for both the blind rotation and the key
        switching, STORE of the switched sample. The ring secret has 16 ones, because the 1 MB key
@@ -405,7 +405,7 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        ``MONO_SUB_INDIRECT`` and ``MAC_BROADCAST``.
      - Verilator
    * - ``top_pack_1024``, ``top_pack_2048``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - ``PACK`` of 8 LWE samples at N = 1,024 and of 4 at N = 2,048 (l = 3, base 2^8): one
        conversion, the merges of every level and the trace steps down to the subring, STORE. The
        model's ciphertext decrypts to N times each sample's phase on its coefficient and to zero
@@ -413,55 +413,55 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        at N = 1,024 and 142,616 at N = 2,048.
      - Verilator
    * - ``top_rescale_1024``, ``top_rescale_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - LOAD of a CKKS ciphertext of 4 primes (N = 1,024) or 3 primes (N = 4,096) in evaluation form,
        ``RESCALE`` in place twice or once, each followed by a FREE of the dropped pair, STORE. The
        model's result equals round(c / q) done on the integers and decodes within the bound. The
-       4,096-point job declares all 1,024 pages.
+       4,096-point job declares 1,024 pages.
      - Verilator
    * - ``top_mod_lower_1024``, ``top_mod_lower_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - ``MOD_LOWER`` of a 3-prime ciphertext to 2 primes into a new run, FREE of the input, STORE;
        the pairs are the input's and decode within the bound
      - Verilator
    * - ``top_mod_raise_1024``, ``top_mod_raise_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - ``MOD_RAISE`` of a ciphertext of prime 0 to 3 primes into a new run, STORE. The model's result
        equals the centred lift done directly, and its phase modulo q_0 decodes within the bound.
      - Verilator
    * - ``top_bfv_mod_switch_1024``, ``top_bfv_mod_switch_4096``
-     - 16, 512 and 16, 1,024
+     - 16, 2,048
      - LOAD of a 3-prime BFV ciphertext with plaintext modulus 65,537, ``MOD_LOWER`` through
        sequence 14 in place, FREE of the dropped pair, STORE. The model's result equals round(c / q)
        done on the integers and decrypts to the plaintext.
      - Verilator
    * - ``top_keyswitch_1024``, ``top_keyswitch_4096``
-     - 16, 512 and 16, 2,048
+     - 16, 2,048
      - LOAD of a random d over 3 primes (N = 1,024) or 2 primes (N = 4,096), ``KEYSWITCH`` with
        digits of one prime and one special prime, a relinearization key (s' = s^2), STORE of the
        result over Q
      - Verilator
    * - ``top_keyswitch_d3a1_2048``, ``top_keyswitch_d3a1_4096``
-     - 16, 1,024 and 16, 2,048
+     - 16, 2,048
      - as above with L = 3, dnum = 3 and alpha = k = 1
      - Verilator
    * - ``top_keyswitch_d1a3_2048``, ``top_keyswitch_d1a3_4096``
-     - 16, 1,024 and 16, 2,048
+     - 16, 2,048
      - as above with L = 3, dnum = 1 and alpha = k = 3 (sequence 17)
      - Verilator
    * - ``top_keyswitch_d2a2_2048``, ``top_keyswitch_d2a2_4096``
-     - 16, 1,024 and 16, 2,048
+     - 16, 2,048
      - as above with L = 4, dnum = 2 and alpha = k = 2 (sequence 16)
      - Verilator
    * - ``top_cmult_1024``, ``top_cmult_4096``, ``top_cmult_d2a2_2048``
-     - 16, 512, 16, 2,048 and 16, 2,048
+     - 16, 2,048
      - LOAD of two CKKS ciphertexts at scale 2^30 over 3 primes (N = 1,024), 2 primes (N = 4,096)
        or 4 primes in digits of 2 (N = 2,048), ``CMULT``, STORE of the product, ``RESCALE`` by the
        last prime of Q, STORE. The rescaled result decodes to the product of the slots within the
        bound.
      - Verilator
    * - ``top_rotate_1024``, ``top_rotate_4096``, ``top_rotate_d2a2_2048``
-     - 16, 512, 16, 2,048 and 16, 2,048
+     - 16, 2,048
      - ``ROTATE`` by 3 slots (N = 1,024, 3 primes), 1 slot (N = 4,096, 2 primes) or 5 slots
        (N = 2,048, 4 primes in digits of 2) with its key for s(X^k), STORE. The result decodes to
        the rotated slots within the bound.
@@ -475,7 +475,7 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        integers.
      - Verilator
    * - ``top_sequence_fault``
-     - 16, 512
+     - 16, 2,048
      - the test's own microcode: a sequence entry that faults with ``LMF_FAULT_PARAM`` when expanded,
        right after a one-limb ``KEY_LOAD``, a two-limb ``KEY_LOAD`` and a two-limb ``LOAD``; fault
        record, ``CTX_STATUS``, error log entry and detail, fault clear, then a good job
@@ -625,7 +625,7 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        campaign below)
      - Verilator
    * - ``top_mul_rate``
-     - 16, 1,024
+     - 16, 2,048
      - proxy of ``top_target_mul`` on 4,096-word limbs: eight back-to-back products at most 284
        cycles each, the single-product latency printed, and the result
      - Verilator
@@ -1660,21 +1660,57 @@ Test runs
 ``make test`` runs ``dv/scripts/run_all.sh``. It lists every test directory of ``dv/unit`` and
 ``dv/top`` with its simulators, runs the list ``JOBS`` at a time through ``dv/scripts/run_test.sh``
 and then the model self-check. It prints one line per test and simulator (``pass``, ``FAIL`` or
-``KNOWN`` with the log) and ends with ``N passed, N failed, N skipped``, the line that ``.ci/run``
-reads. A test whose preparation or build fails is reported as failed. A test named in
-``dv/known_failing.txt`` is reported as ``KNOWN`` and does not fail the run, so a test leaves that list
-as soon as it passes.
+``KNOWN``, with the run's seconds and, unless it passed, the log) and ends with
+``N passed, N failed, N skipped``, the line that ``.ci/run`` reads. A test whose preparation or build
+fails is reported as failed. A test named in ``dv/known_failing.txt`` is reported as ``KNOWN`` and
+does not fail the run, so a test leaves that list as soon as it passes. Each run log ends with the
+seconds spent on the build (or waiting for it) and on the simulation.
 
 A unit test is built from its own ``test.f`` and ``sva.f``. The top-level tests share one build of the
 harness for each simulator and pair of sizes, in ``build/test/<sim>/lmf_top_<LANES>x<PAGES>/``. The
 first test that needs a build makes it while the others wait on its lock, and a failed build fails
-every test that uses it. The runner puts those first tests and the Icarus top-level tests at the head
-of the list and the other top-level tests at its end.
+every test that uses it.
 
-Verilator runs with ``--binary --timing --assert -O2 -DLMF_SVA`` and one build job per test. The C++
-of a unit test is compiled at ``-O0`` and that of a shared top-level build at ``-O1``, and ``CXX_OPT``
-overrides both. We chose the levels from the following runs, each with one build job on the shared
-8-core host while other builds were running.
+The 16-lane top-level tests use two sizes, 256 and 2,048 pages, so ``make test`` makes two
+Verilator builds of the harness and one Icarus build. The 256-page build stays because several
+checks depend on that size:
+
+- ``top_free_hazard``, ``top_contain_poison_refill`` and the containment tests declare jobs of the
+  whole scratchpad, which must wait for every other page to return;
+- ``top_quota_wait`` sizes its waiting jobs against 256 free pages;
+- ``top_contain_poison_refill`` needs a patrol pass shorter than its slow reads;
+- ``top_regs`` and ``top_reset`` also run in Icarus, where each reset zeroes the scratchpad at one
+  page a cycle.
+
+The other 256-page tests were left at that size, since the build is made anyway.
+
+The release, throughput and shared-fill containment tests and the mixed stream need 2,048 pages. The
+command tests of CKKS, BFV and TFHE and ``top_sequence_fault`` ran at 512 or 1,024 pages only because
+their jobs needed more than 256, and they now run at 2,048. Their declared peaks, expected memory
+images and checks are unchanged, and a bigger free pool only lets their one job be admitted
+sooner. Two of them declared the whole of the smaller scratchpad (``top_cmux_2048`` at 512 pages
+and ``top_rescale_4096`` at 1,024). A job that declares every page is still run by
+``top_free_hazard`` and the containment tests.
+
+The list is ordered so that the long runs start first:
+
+#. the Icarus top-level test with the highest ``+max_cycles`` (``top_reset``), the longest run;
+#. the first Verilator top-level test of each size, which makes the shared build;
+#. the other Icarus top-level tests;
+#. the unit tests that run in Verilator only, the 256-lane ones among them;
+#. the other top-level tests, highest ``+max_cycles`` first;
+#. the remaining unit tests, which take seconds to a minute each.
+
+Verilator runs with ``--cc --exe --main --timing --assert -O2 -DLMF_SVA`` and one build job per
+test, and the runner then calls make on the generated makefile. The C++ of a unit test is compiled
+at ``-O0``. A shared top-level build compiles its fast code (``OPT_FAST``, the evaluation loop) and
+the runtime library at ``-O1`` and its slow code (``OPT_SLOW``, constructors and the initial settle,
+run once) at ``-O0``. ``CXX_OPT`` overrides all of these. Compiled alone and without its
+precompiled header, the slow code of the 256-page harness took 25.8 s of user time at ``-O0`` and
+81.8 s at ``-O1``, while ``top_abort`` simulated in 2.6 s of CPU time on that build against 2.5 s and
+2.9 s on a build entirely at ``-O1``. We chose the levels from the following runs, each with one
+build job on the shared 8-core host while other builds were running. They were made before the slow
+code was split off, when ``-O1`` applied to the whole model.
 
 .. list-table::
    :header-rows: 1
@@ -1709,47 +1745,68 @@ overrides both. We chose the levels from the following runs, each with one build
      - 23.2 s
 
 At ``-O1`` a top-level test runs about five times faster than at ``-O0``, for about 270 s more per
-build. With more than forty top-level tests on four shared builds, many of them running 30,000 to
+build. With about fifty top-level tests on two shared builds, many of them running 30,000 to
 170,000 cycles, ``-O1`` gives the shorter run. Most unit simulations take under a second in
 Verilator, so the unit tests stay at ``-O0``. ``make top-target`` builds at ``-O1``, because its
 256-lane simulations run for minutes, and splits the model into 16 compiler units.
 
-Lint of ``lmf_top`` at full size takes 322 s, the NTT unit 47 s and every other build a few seconds,
-so lint starts with ``lmf_top`` and the rest run beside it. Linting the unit file lists at 16 lanes
-would not shorten the run on two cores, and slang rejects ``lmf_dma_store`` at 16 lanes (a shift by
-the whole width of its stage register), so the units are linted at full size.
+The Verilator runtime library (``verilated.cpp``, ``verilated_timing.cpp`` and
+``verilated_threads.cpp``) takes about 11 CPU seconds at ``-O0``, most of the build of a small unit
+test. The first build of each set of flags keeps its objects in ``build/test/verilator/runtime/``
+and later builds copy them in before make runs. The copies are touched, because the library
+objects depend on the model's makefile. With the copy, the ``skid`` unit test took 3.2 s of user time to
+build and run, against 13.4 s for ``fifo``, which compiled the library.
+
+The Verilator and slang runs of ``lmf_top`` at full size are two separate jobs that start first, and
+the rest run beside them. In the two-core run below, the Verilator lint of ``lmf_top`` took 227 s and
+its slang run 2 s, the scratchpad, NTT, arithmetic and permutation units 29 to 64 s each and every
+other build a few seconds, so the lint step lasts as long as the Verilator lint of ``lmf_top``. Linting the unit file lists at 16 lanes would not shorten the run on two cores, and slang
+rejects ``lmf_dma_store`` at 16 lanes (a shift by the whole width of its stage register), so the
+units are linted at full size.
+
+Elab starts ``lmf_top`` and then the permutation unit, the two longest builds, and the others run
+beside them.
 
 CI time
 ~~~~~~~
 
-We ran ``bash .ci/run`` on clean clones of the merged tree, once on six cores (``taskset -c 2-7``,
-``JOBS=6``) and once on two (``taskset -c 0,1``, ``JOBS=2``) at the same time, on one 8-core host.
-For part of the two-core run, mutant and proof runs that were not pinned to cores also ran on the
-host. Both ran the tree before the last changes to the mutant table and the proofs, whose
-``make mutants`` then ran alone on the final tree.
+We ran ``.ci/run`` on a clean clone of this tree on two cores, with an empty ``HOME``:
+
+.. code-block:: sh
+
+   git clone <repository> clone && cd clone
+   HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 bash .ci/run
+
+The other six cores of the host were busy with other builds during the run. ``.ci/run`` prints the wall time and the CPU time (user and system) of each step.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - six cores
-     - two cores
+     - wall
+     - CPU
    * - ``make lint``
-     - 217 s
-     - 222 s
-   * - ``make test``, 120 runs
-     - 887 s
-     - 2,307 s
+     - 227 s
+     - 406 s
+   * - ``make test``, 121 runs
+     - 1,657 s
+     - 3,242 s
    * - ``make elab``
-     - 415 s
-     - 515 s
+     - 315 s
+     - 604 s
    * - ``make mutants``
-     - 378 s
-     - not measured on the final table
+     - 591 s
+     - 1,131 s
 
-The shared top-level builds (four sizes at ``-O1``), the two Icarus top-level runs and the 256-lane
-unit tests take most of ``make test``. Elab is led by ``lmf_top`` and the permutation unit at 16
-lanes.
+The longest runs of ``make test`` were ``top_reset`` in Icarus (325 s), ``perm_full`` (230 s), the
+two shared harness builds with their first tests (211 s and 213 s), ``ntt_target`` (210 s),
+``mau_target`` (172 s) and ``top_regs`` in Icarus (135 s). Every other run took under 100 s. Elab
+lasted as long as its ``lmf_top`` job (315 s), while the permutation unit (254 s) and then every other
+build ran on the second core.
+
+The whole run took 2,793 s (47 minutes) and ended with ``120 passed, 0 failed``. An earlier run of
+the tree with four harness sizes, before these changes, took 222 s for lint,
+2,307 s for test and 515 s for elab on two cores, and its mutants were not timed there.
 
 Mutation testing
 ----------------
@@ -1827,7 +1884,9 @@ Running
 ~~~~~~~
 
 ``make mutants`` runs ``dv/scripts/mutants_run.sh`` on every row, ``JOBS`` at a time, and ``.ci/run``
-runs it after ``elab``. Ids given on the command line restrict the run.
+runs it after ``elab``. Ids given on the command line restrict the run. Rows with an ``equivalent:``
+note start first, because their proof runs after the test, and the other rows follow in the order of
+their test's unmutated run time, the slowest first.
 
 A row is found in its file by its old text, because other work moves lines while the table stays
 fixed. Text in comments is ignored, and of several matches the one nearest the recorded line is

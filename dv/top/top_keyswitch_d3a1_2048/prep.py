@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from ckks_cases import keyswitch_case  # noqa: E402
 
-keyswitch_case(sys.argv[1], 16, 1024, 2048, 3, 1, 0x1231)
+keyswitch_case(sys.argv[1], 16, 2048, 2048, 3, 1, 0x1231)

@@ -7,4 +7,4 @@ sys.path.insert(0, os.path.join(here, "..", "common"))
 
 from tfhe_cases import pack_case  # noqa: E402
 
-pack_case(sys.argv[1], 16, 512, 1024, 8, 8, 3, 0x1B01)
+pack_case(sys.argv[1], 16, 2048, 1024, 8, 8, 3, 0x1B01)
