@@ -114,9 +114,13 @@ case $sim in
 esac
 
 # RUN
-# A hung simulation is killed so that the suite always ends.
+# A hung simulation is killed so that the suite always ends. Icarus runs the whole block at tens
+# of cycles a second, and a loaded two-core host has taken it past 20 minutes, so its top-level
+# runs get an hour. The cycle watchdog of the harness still bounds every run.
+limit=1200
+[ $sim = icarus ] && [ ! -f "$testdir/test.f" ] && limit=3600
 start=$SECONDS
-timeout "${TEST_TIMEOUT:-1200}" "${run[@]}" +casedir="$out/cases" "${args[@]}" >> "$log" 2>&1
+timeout "${TEST_TIMEOUT:-$limit}" "${run[@]}" +casedir="$out/cases" "${args[@]}" >> "$log" 2>&1
 rc=$?
 echo "run in $((SECONDS - start)) s" >> "$log"
 if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL\|%Error\|Assertion failed\|%Fatal" "$log"; then
