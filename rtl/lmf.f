@@ -104,6 +104,7 @@ rtl/perm/lmf_perm_wbuf.v
 rtl/perm/lmf_perm_top.v
 rtl/scale/lmf_scale_lane.v
 rtl/scale/lmf_scale_ctrl.v
+rtl/scale/lmf_scale_streams.v
 rtl/scale/lmf_scale_top.v
 rtl/rel/lmf_rel_wdog.v
 rtl/rel/lmf_rel_scrub.v

@@ -136,18 +136,6 @@ module lmf_scale_top #(
   reg [1:0] set_fatal;
 
   // STREAMS
-  wire [STREAMS-1:0] xlt_want;
-  wire [STREAMS-1:0] xlt_urgent;
-  wire [STREAMS*TAG_W-1:0] xlt_want_tag;
-  wire [STREAMS*`LMF_OPND_W-1:0] xlt_want_opnd;
-  wire [STREAMS*CNT_W-1:0] xlt_want_limb;
-  wire [STREAMS*`LMF_BLOCK_IDX_W-1:0] xlt_want_block;
-  wire [STREAMS-1:0] xlt_grant;
-  wire [STREAMS-1:0] xlt_answer;
-  wire [STREAMS-1:0] raise_want;
-  wire [STREAMS*BANK_W-1:0] raise_bank;
-  wire [STREAMS-1:0] raise_allow;
-  wire [STREAMS-1:0] held;
   wire [STREAMS*BANK_W-1:0] req_bank;
   wire [STREAMS*PAGE_W-1:0] req_page;
   wire [STREAMS-1:0] req_valid;
@@ -278,140 +266,49 @@ module lmf_scale_top #(
   // STREAMS
   assign req_ready = {spm_wr_req_ready, spm_rd_req_ready};
 
-  lmf_mau_stream #(
-      .WRITE  (0),
-      .OPND   (`LMF_OPND_SRC0),
-      .CREDITS(READ_DEPTH),
-      .EXTRA_W(CNT_W)
-  ) u_reader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slot_valid    (slot_valid),
-      .slot_older    (slot_older),
-      .slot_halt     (slot_halt),
-      .slot_rows_log (slot_rows_log),
-      .slot_last_limb(slot_last_limb),
-      .slot_fixed    (slot_fixed),
-      .slot_tag      (slot_tag),
-      .new_valid     (new_valid),
-      .new_slot      (new_slot),
-      .new_use       (1'b1),
-      .new_halt      (new_halt),
-      .new_rows_log  (new_rows_log),
-      .new_last_limb (new_last_limb),
-      .new_tag       (new_tag),
-      .xlt_want      (xlt_want[READER]),
-      .xlt_urgent    (xlt_urgent[READER]),
-      .xlt_tag       (xlt_want_tag[READER*TAG_W+:TAG_W]),
-      .xlt_opnd      (xlt_want_opnd[READER*`LMF_OPND_W+:`LMF_OPND_W]),
-      .xlt_limb      (xlt_want_limb[READER*CNT_W+:CNT_W]),
-      .xlt_block     (xlt_want_block[READER*`LMF_BLOCK_IDX_W+:`LMF_BLOCK_IDX_W]),
-      .xlt_grant     (xlt_grant[READER]),
-      .xlt_answer    (xlt_answer[READER]),
-      .xlt_pages     (xlt_rsp_pages),
-      .xlt_err       (xlt_rsp_err),
-      .raise_want    (raise_want[READER]),
-      .raise_bank    (raise_bank[READER*BANK_W+:BANK_W]),
-      .raise_allow   (raise_allow[READER]),
-      .held          (held[READER]),
-      .data_ok       (1'b0),
-      .release_row   (read_release),
-      .req_valid     (req_valid[READER]),
-      .req_ready     (req_ready[READER]),
-      .req_bank      (req_bank[READER*BANK_W+:BANK_W]),
-      .req_page      (req_page[READER*PAGE_W+:PAGE_W]),
-      .granted       (granted[READER]),
-      .back_valid    (read_back_valid),
-      .back_tag      (read_back_tag),
-      .current       (stream_current[READER]),
-      .fin           (stream_fin[READER*SLOTS+:SLOTS]),
-      .busy          (stream_busy[READER*SLOTS+:SLOTS]),
-      .xlt_fault     (xlt_fault[READER]),
-      .xlt_fault_slot(xlt_fault_slot[READER])
-  );
-
-  lmf_mau_stream #(
-      .WRITE  (1),
-      .OPND   (`LMF_OPND_DST),
-      .CREDITS(READ_DEPTH),
-      .EXTRA_W(CNT_W)
-  ) u_writer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slot_valid    (slot_valid),
-      .slot_older    (slot_older),
-      .slot_halt     (slot_halt),
-      .slot_rows_log (slot_rows_log),
-      .slot_last_limb(slot_last_limb),
-      .slot_fixed    (2'b00),
-      .slot_tag      (slot_tag),
-      .new_valid     (new_valid),
-      .new_slot      (new_slot),
-      .new_use       (1'b1),
-      .new_halt      (new_halt),
-      .new_rows_log  (new_rows_log),
-      .new_last_limb (new_last_limb),
-      .new_tag       (new_tag),
-      .xlt_want      (xlt_want[WRITER]),
-      .xlt_urgent    (xlt_urgent[WRITER]),
-      .xlt_tag       (xlt_want_tag[WRITER*TAG_W+:TAG_W]),
-      .xlt_opnd      (xlt_want_opnd[WRITER*`LMF_OPND_W+:`LMF_OPND_W]),
-      .xlt_limb      (xlt_want_limb[WRITER*CNT_W+:CNT_W]),
-      .xlt_block     (xlt_want_block[WRITER*`LMF_BLOCK_IDX_W+:`LMF_BLOCK_IDX_W]),
-      .xlt_grant     (xlt_grant[WRITER]),
-      .xlt_answer    (xlt_answer[WRITER]),
-      .xlt_pages     (xlt_rsp_pages),
-      .xlt_err       (xlt_rsp_err),
-      .raise_want    (raise_want[WRITER]),
-      .raise_bank    (raise_bank[WRITER*BANK_W+:BANK_W]),
-      .raise_allow   (raise_allow[WRITER]),
-      .held          (held[WRITER]),
-      .data_ok       (write_data_ok),
-      .release_row   (1'b0),
-      .req_valid     (req_valid[WRITER]),
-      .req_ready     (req_ready[WRITER]),
-      .req_bank      (req_bank[WRITER*BANK_W+:BANK_W]),
-      .req_page      (req_page[WRITER*PAGE_W+:PAGE_W]),
-      .granted       (granted[WRITER]),
-      .back_valid    (write_back_valid),
-      .back_tag      (write_back_tag),
-      .current       (stream_current[WRITER]),
-      .fin           (stream_fin[WRITER*SLOTS+:SLOTS]),
-      .busy          (stream_busy[WRITER*SLOTS+:SLOTS]),
-      .xlt_fault     (xlt_fault[WRITER]),
-      .xlt_fault_slot(xlt_fault_slot[WRITER])
-  );
-
-  lmf_mau_xlt #(
-      .STREAMS(STREAMS)
-  ) u_xlt (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .want         (xlt_want),
-      .urgent       (xlt_urgent),
-      .want_tag     (xlt_want_tag),
-      .want_opnd    (xlt_want_opnd),
-      .want_limb    (xlt_want_limb),
-      .want_block   (xlt_want_block),
-      .grant        (xlt_grant),
-      .answer       (xlt_answer),
-      .xlt_req_valid(xlt_req_valid),
-      .xlt_req_ready(xlt_req_ready),
-      .xlt_req_tag  (xlt_req_tag),
-      .xlt_req_opnd (xlt_req_opnd),
-      .xlt_req_limb (xlt_req_limb),
-      .xlt_req_block(xlt_req_block),
-      .xlt_rsp_valid(xlt_rsp_valid)
-  );
-
-  lmf_mau_banks #(
-      .STREAMS(STREAMS)
-  ) u_banks (
-      .held     (held),
-      .held_bank(req_bank),
-      .want     (raise_want),
-      .want_bank(raise_bank),
-      .allow    (raise_allow)
+  lmf_scale_streams #(
+      .CREDITS(READ_DEPTH)
+  ) u_streams (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_valid      (slot_valid),
+      .slot_older      (slot_older),
+      .slot_halt       (slot_halt),
+      .slot_rows_log   (slot_rows_log),
+      .slot_last_limb  (slot_last_limb),
+      .slot_fixed      (slot_fixed),
+      .slot_tag        (slot_tag),
+      .new_valid       (new_valid),
+      .new_slot        (new_slot),
+      .new_halt        (new_halt),
+      .new_rows_log    (new_rows_log),
+      .new_last_limb   (new_last_limb),
+      .new_tag         (new_tag),
+      .xlt_req_valid   (xlt_req_valid),
+      .xlt_req_ready   (xlt_req_ready),
+      .xlt_req_tag     (xlt_req_tag),
+      .xlt_req_opnd    (xlt_req_opnd),
+      .xlt_req_limb    (xlt_req_limb),
+      .xlt_req_block   (xlt_req_block),
+      .xlt_rsp_valid   (xlt_rsp_valid),
+      .xlt_rsp_pages   (xlt_rsp_pages),
+      .xlt_rsp_err     (xlt_rsp_err),
+      .write_data_ok   (write_data_ok),
+      .read_release    (read_release),
+      .req_valid       (req_valid),
+      .req_ready       (req_ready),
+      .req_bank        (req_bank),
+      .req_page        (req_page),
+      .granted         (granted),
+      .read_back_valid (read_back_valid),
+      .read_back_tag   (read_back_tag),
+      .write_back_valid(write_back_valid),
+      .write_back_tag  (write_back_tag),
+      .stream_current  (stream_current),
+      .stream_fin      (stream_fin),
+      .stream_busy     (stream_busy),
+      .xlt_fault       (xlt_fault),
+      .xlt_fault_slot  (xlt_fault_slot)
   );
 
   // SCRATCHPAD PORTS

@@ -10,4 +10,5 @@ rtl/mau/lmf_mau_stream.v
 rtl/mau/lmf_mau_slots.v
 rtl/scale/lmf_scale_lane.v
 rtl/scale/lmf_scale_ctrl.v
+rtl/scale/lmf_scale_streams.v
 rtl/scale/lmf_scale_top.v

@@ -10,6 +10,7 @@ rtl/mau/lmf_mau_stream.v
 rtl/mau/lmf_mau_slots.v
 rtl/scale/lmf_scale_lane.v
 rtl/scale/lmf_scale_ctrl.v
+rtl/scale/lmf_scale_streams.v
 rtl/scale/lmf_scale_top.v
 dv/unit/scale/scale_bench.sv
 dv/unit/scale/tb_scale.sv
