@@ -32,6 +32,19 @@ SYNTH_UNITS := \
 	lmf_spm_slice:rtl/spm/lmf_spm_slice.v
 TOP_UNITS := host ctx cmd sb mmu spm dma key mau ntt perm scale rel
 
+# Modules repeated per lane, each built once in this order with its parameters in the design. A
+# leaf is a black box with its own timing model in every leaf after it and in every unit.
+SYNTH_LEAVES := \
+	lmf_modmul_lane:rtl/common/lmf_modmul_lane.v:META_WIDTH=1 \
+	lmf_modmul_lane:rtl/common/lmf_modmul_lane.v:META_WIDTH=40 \
+	lmf_modmul_lane:rtl/common/lmf_modmul_lane.v:META_WIDTH=74 \
+	lmf_modmul_lane:rtl/common/lmf_modmul_lane.v:META_WIDTH=80 \
+	lmf_ntt_bfly:rtl/ntt/ntt.f \
+	lmf_mau_lane:rtl/mau/mau.f \
+	lmf_scale_lane:rtl/scale/scale.f \
+	lmf_spm_slice:rtl/spm/spm.f \
+	lmf_spm_lane:rtl/spm/spm.f
+
 .PHONY: help test top-target lint elab model synth synth-unit mutants mutants-proof clean
 
 help:
@@ -40,7 +53,7 @@ help:
 	@echo "make lint         Verilator -Wall and slang on every shipped build"
 	@echo "make elab         Yosys elaboration, no latch, loop, undriven or multiply driven net"
 	@echo "make model        Murphi protocol models (not in CI)"
-	@echo "make synth        ASAP7 slow-corner synthesis of the full-size design, timed unit by unit"
+	@echo "make synth        ASAP7 slow-corner synthesis of the full-size design, leaves first, then each unit"
 	@echo "make synth-unit   ASAP7 slow-corner synthesis and timing of the critical units"
 	@echo "make mutants      one-line RTL faults from dv/mutants.tsv against their unit tests"
 	@echo "make mutants-proof  equivalence proofs of the mutants that no test can kill"
@@ -66,7 +79,7 @@ model:
 	dv/murphi/run.sh
 
 synth:
-	UNITS="$(TOP_UNITS)" syn/synth_unit.sh build/synth lmf_top:rtl/lmf.f
+	LEAVES="$(SYNTH_LEAVES)" UNITS="$(TOP_UNITS)" syn/synth_full.sh build/synth
 
 synth-unit:
 	@printf '%s\n' $(SYNTH_UNITS) | xargs -P $(JOBS) -n 1 syn/synth_unit.sh build/synth-unit

@@ -2,22 +2,79 @@ Synthesis and timing
 ====================
 
 ``make synth`` synthesizes the full configuration of ``lmf_top`` (256 lanes, 2,048 pages) for the
-ASAP7 PDK and times it at the slow corner before placement. Each unit is timed on its own, and so is
-the glue logic of ``lmf_top``, against one set of port budgets that the layout flow will use as well.
+ASAP7 PDK and times it at the slow corner before placement. The flow is bottom up, as a hierarchical
+chip flow is. Every module that repeats per lane is synthesized once, flat, and leaves a timing model.
+Each unit is then synthesized at full width with those modules as black boxes that carry their
+models, so that the logic which does not repeat (the permutation network, the bank mapping and port
+crossbars of the scratchpad, the data network of the NTT unit, operand routing across the lanes) is
+synthesized and timed at its real size.
 
 Flow
 ----
 
-- Yosys reads ``rtl/lmf.f`` with ``read_slang`` and keeps the hierarchy. Instances with the same
-  parameters share one module, so a lane, a butterfly or a FIFO of one shape is synthesized once.
-- The fakeram and fakeregfile macros are black boxes during synthesis, and their liberty files give
-  their timing.
-- Generic synthesis runs without ABC (``-noabc``). Flip-flops are then mapped, and ABC maps the logic
-  to the RVT slow-corner libraries against the 2,500 ps clock.
-- OpenSTA links each unit top (``lmf_<unit>_top``) from the one netlist and times it alone. The glue
-  of ``lmf_top`` is timed as a separate module in which every unit pin that it touches is a port.
+``syn/synth_full.sh`` runs three kinds of step, each one Yosys run and one OpenSTA run
+(``syn/synth_unit.sh``).
 
-The scripts are shared with ``make synth-unit``, which times single modules flat.
+- Leaves. The modules in ``SYNTH_LEAVES`` of the ``Makefile`` are synthesized flat in list order, each
+  with the parameters that its instances carry in the design. OpenSTA writes a liberty model of each
+  one (``write_timing_model``), and the step also keeps its port list and its cell count, area and
+  macro count. Every leaf earlier in the list is a black box of the later ones.
+- Units. Each ``lmf_<unit>_top`` is read from its own file list with every leaf module black-boxed
+  (``read_slang --blackboxed-module``). An instance takes the leaf built with its parameters, and an
+  instance that no leaf matches stops the step, because its logic would otherwise go untimed. The
+  unit is synthesized flat around the leaves and timed with their models.
+- Top glue. ``lmf_top`` is read with the 13 units black-boxed. The units are removed and every unit pin
+  that the glue touches becomes a port, which is timed against the same port budgets as the units.
+
+Yosys generic synthesis runs without ABC (``-noabc``). Flip-flops are then mapped, and ABC maps the
+logic to the RVT slow-corner libraries against the 2,500 ps clock. The fakeram and fakeregfile
+macros are black boxes in synthesis, and their liberty files give their timing.
+
+.. list-table:: Leaves
+   :header-rows: 1
+
+   * - leaf
+     - instances
+     - contains
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 1)
+     - 128 in ``lmf_ntt_twmul``
+     - multiplier lane
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 40)
+     - one per ``lmf_mau_lane``
+     - multiplier lane
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 74)
+     - one per ``lmf_ntt_bfly``
+     - multiplier lane
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 80)
+     - 1 in ``lmf_ntt_twl``
+     - multiplier lane
+   * - ``lmf_ntt_bfly``
+     - 128 in ``lmf_ntt_core``
+     - radix-2 butterfly (``lmf_bfly_r2``)
+   * - ``lmf_mau_lane``
+     - 256 in ``lmf_mau_top``
+     - multiplier lane and adder
+   * - ``lmf_scale_lane``
+     - 64 in ``lmf_scale_top``
+     - quotient and digit lane
+   * - ``lmf_spm_slice``
+     - four per ``lmf_spm_lane``
+     - SECDED codecs, residue check, bank macro
+   * - ``lmf_spm_lane``
+     - 256 in ``lmf_spm_top``
+     - four slices and their request and read multiplexers
+
+The radix-4 butterfly of ``rtl/common`` is not instantiated by ``lmf_top``, because the NTT unit pairs
+two radix-2 butterflies per unit. ``make synth-unit`` still times it flat, with the multiplier lane and
+the scratchpad slice.
+
+A unit's cells, area and macros include those of every leaf instance in it, at the figures of the
+leaf's own netlist. The total adds the units and the glue, so no leaf is counted twice.
+
+``make synth`` exits non-zero, with a ``FAIL`` line, when a step cannot run, when a report line is
+missing, or when any step has negative setup slack. ``STEP_PREFIX`` is put in front of every unit and
+glue step, for example a ``flock`` on a machine where large jobs take turns. Leaves are small and run
+without it.
 
 Constraints
 -----------
@@ -47,16 +104,52 @@ or one decode level from a register, so the budgets hold when two units meet. On
 before placement, because the reset net is not buffered until then. The SDC declares ``rst_n`` a false
 path for that reason, and reset is timed on the layout.
 
+A leaf model holds the leaf's own timing from each input pin to its first register and from the
+clock to each output, without the port budgets. Inside a unit, the path to or from a leaf is
+therefore timed in full, and the 500 ps budgets apply only at the unit's own ports. Paths inside a
+leaf are timed in the leaf's own step, so the slack of a unit covers its own logic and the paths into
+and out of its leaves, and the leaves have lines of their own in the results.
+
 Results
 -------
 
-The full-size ``make synth`` run has not completed yet. Yosys spent more than 25 minutes in the
-``check`` step of ``synth`` on the whole hierarchy, and the run was stopped. The control units were
-therefore synthesized flat at full size from their own file lists, with the same scripts and
-constraints (``syn/synth_unit.sh build/synth-unit lmf_<unit>_top:rtl/<unit>/<unit>.f``). Cells and
-area exclude the macros, which are counted separately.
+The leaves below were measured by the first ``make synth`` run, which had not reached the units
+when this note was written. Cells and area exclude macros, which are counted on their own.
 
-.. list-table::
+.. list-table:: Leaves, slow corner, 2,500 ps
+   :header-rows: 1
+
+   * - leaf
+     - worst setup slack
+     - cells
+     - cell area
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 1)
+     - +317.8 ps
+     - 15,083
+     - 2,148.9 um2
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 40)
+     - +303.8 ps
+     - 15,506
+     - 2,289.9 um2
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 74)
+     - +325.8 ps
+     - 15,891
+     - 2,412.6 um2
+   * - ``lmf_modmul_lane`` (``META_WIDTH`` 80)
+     - +411.0 ps
+     - 15,921
+     - 2,432.9 um2
+   * - ``lmf_ntt_bfly``
+     - +751.9 ps
+     - 20,533
+     - 3,142.1 um2
+
+The units and the glue of ``lmf_top`` have not been timed at full size with this flow yet. The
+control units were synthesized flat at full size from their own file lists before it existed, with
+the same constraints, and gave the figures below. ``lmf_host_top`` gives the same figures in the new
+flow.
+
+.. list-table:: Control units synthesized flat
    :header-rows: 1
 
    * - unit
@@ -79,7 +172,7 @@ area exclude the macros, which are counted separately.
      - 66,743
      - 9,381.6 um2
      - 32
-   * - ``lmf_mmu_top``
+   * - ``lmf_mmu_top``, before the count read stage
      - -21.1 ps
      - 88,603
      - 11,462.5 um2
@@ -100,20 +193,17 @@ area exclude the macros, which are counted separately.
      - 4,901.1 um2
      - 0
 
-The five datapath units (scratchpad, arithmetic, NTT, permutation, scaling) and the glue of
-``lmf_top`` have not been timed at full size. The multiplier lane, the radix-4 butterfly and the
-scratchpad slice are timed by ``make synth-unit``, and the scoreboard in its own section of the
-microarchitecture note.
-
 Critical paths
 --------------
 
-- ``lmf_mmu_top`` misses by 21 ps. The read version of the reference count stage (``op_version`` in
-  ``lmf_mmu_ctl``) is a multiplexer over the bypass sources, and it drives the read address of the 24
-  macros of the reference count RAM directly. ABC sizes its last gate for the 3.9 fF load it assumes
-  at a module output, and the macro pins add up to 120 fF, so one AO22x1 takes 800 ps. The layout
-  flow will buffer this net, but we propose to register the read address, or to give the macros a
-  buffered copy of ``op_version``, so that the unit also passes before placement.
+- ``lmf_mmu_top`` missed by 21 ps when the read version of the reference count stage (``op_version``
+  in ``lmf_mmu_ctl``) drove the read address of the 24 macros of the reference count RAM directly.
+  It is a multiplexer over the handle and bind table decoders, ABC sizes its last gate for the 3.9 fF
+  load it assumes at a module output, and the macro pins add up to 120 fF, so one AO22x1 took 800
+  ps. The count stage (``lmf_mmu_ref``) now registers the operation first and reads the RAM from that
+  register. The release of a version whose count reaches zero is pushed from the update stage
+  without a register, so a step still reaches the release queue in the same cycle as before and the
+  release queue credit is unchanged.
 - ``lmf_ctx_top`` failed by 354 ps, with two causes. A dispatch event of the descriptor queue reached
   the admission queue in the same cycle through the state machine of every context, because the
   enqueue was cleared by a kill override that also depended on the next state. The enqueue now takes

@@ -1,38 +1,69 @@
 set out $::env(OUT)
+set name [expr {[info exists ::env(VARIANT)] ? $::env(VARIANT) : $::env(TOP)}]
 
 # The ASAP7 libraries carry timing groups on some output pins, which OpenSTA reports at every read.
 suppress_msg 1212
 foreach lib [concat $::env(CELL_LIBS) $::env(MACRO_LIBS)] {
   read_liberty $lib
 }
-foreach netlist [glob $out/*.v] {
-  read_verilog $netlist
-}
 
-foreach top $::env(TOPS) {
-  link_design $top
-  read_sdc $::env(SDC)
-
-  # REPORTS
-  report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout} > $out/$top.setup.rpt
-  report_checks -path_delay min -group_path_count 5 > $out/$top.hold.rpt
-  report_check_types -max_slew -max_capacitance -violators > $out/$top.drv.rpt
-
-  # SUMMARY
-  set cells 0
-  set macros 0
-  set area 0.0
-  foreach cell [get_cells -hierarchical *] {
-    set lib_cell [get_lib_cells -quiet -of_objects $cell]
-    if {$lib_cell eq ""} {
-      continue
-    } elseif {[string match fake* [get_name $lib_cell]]} {
-      incr macros
-    } else {
-      incr cells
-      set area [expr {$area + [get_property $lib_cell area]}]
-    }
+# LEAF MODELS
+# A leaf counts with the cells, area and macros of its own netlist at each of its instances.
+set leaf_cells [dict create]
+foreach spec [expr {[info exists ::env(LEAVES)] ? $::env(LEAVES) : {}}] {
+  lassign [split $spec :] module sources params
+  set variant $module[expr {$params eq "" ? "" : "_[string map {= _ , _} $params]"}]
+  if {$module eq $::env(TOP)} {
+    continue
   }
-  puts [format "%s slack %.1f ps  %d cells  %.1f um2  %d macros" $top [sta::worst_slack -max] \
-    $cells $area $macros]
+  set leaf_dir $::env(LEAF_DIR)/$variant
+  read_liberty $leaf_dir/$variant.lib
+  set summary [open $leaf_dir/$variant.summary]
+  dict set leaf_cells $variant [gets $summary]
+  close $summary
 }
+
+read_verilog $out/$name.v
+link_design $name
+read_sdc $::env(SDC)
+
+# REPORTS
+report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout} > $out/$name.setup.rpt
+report_checks -path_delay min -group_path_count 5 > $out/$name.hold.rpt
+report_check_types -max_slew -max_capacitance -violators > $out/$name.drv.rpt
+
+# SUMMARY
+set cells 0
+set macros 0
+set leaves 0
+set area 0.0
+foreach cell [get_cells -hierarchical *] {
+  set lib_cell [get_lib_cells -quiet -of_objects $cell]
+  if {$lib_cell eq ""} {
+    error "cell [get_name $cell] is not linked"
+  }
+  set cell_name [get_name $lib_cell]
+  if {[dict exists $leaf_cells $cell_name]} {
+    lassign [dict get $leaf_cells $cell_name] leaf_count leaf_area leaf_macros
+    incr leaves
+    incr cells $leaf_count
+    incr macros $leaf_macros
+    set area [expr {$area + $leaf_area}]
+  } elseif {[string match fake* $cell_name]} {
+    incr macros
+  } else {
+    incr cells
+    set area [expr {$area + [get_property $lib_cell area]}]
+  }
+}
+
+# LEAF MODEL
+if {[info exists ::env(VARIANT)]} {
+  write_timing_model -library_name $name -cell_name $name $out/$name.lib
+  set summary [open $out/$name.summary w]
+  puts $summary [format "%d %.1f %d" $cells $area $macros]
+  close $summary
+}
+
+puts [format "%s slack %.1f ps  %d cells  %.1f um2  %d macros  %d leaves" $name \
+  [sta::worst_slack -max] $cells $area $macros $leaves]

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
 set -u
 IFS=: read -r top sources params <<< "$2"
-OUT=$1/$top
+name=$top${params:+_${params//[=,]/_}}
+OUT=$1/$name
 mkdir -p "$OUT"
 start=$SECONDS
 
 fail() {
-  printf 'FAIL  %-18s %s\n' "$top" "$1"
+  printf 'FAIL  %-30s %s\n' "$name" "$1"
   exit 1
 }
 
 [ -f "$sources" ] || fail "$sources not found"
-for tool in yosys sta; do
+for tool in yosys sta /usr/bin/time; do
   command -v $tool > /dev/null || fail "$tool not found"
 done
 libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
@@ -25,7 +26,6 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
 done
 MACRO_LIBS=$(echo "$libs"/fakeram*.lib "$libs"/fakeregfile*.lib)
 
-# A unit list keeps the hierarchy, and every unit and the top glue are timed on their own.
 case $sources in
   *.f) SOURCES="-f $sources" ;;
   *) SOURCES="-y $(dirname "$sources") -y rtl/common $sources" ;;
@@ -33,27 +33,27 @@ esac
 for param in ${params//,/ }; do
   SOURCES="-G$param $SOURCES"
 done
-TOPS=$top
-if [ -n "${UNITS:-}" ]; then
-  SOURCES="--keep-hierarchy --disable-instance-caching=false $SOURCES"
-  TOPS="$(printf 'lmf_%s_top ' $UNITS)${top}_glue"
-  export UNITS
-fi
 SDC=syn/unit.sdc
-rm -f "$OUT"/*.v
-export TOP=$top TOPS SOURCES OUT SDC CELL_LIBS MACRO_LIBS
+rm -f "$OUT"/*.v "$OUT"/*.lib "$OUT"/*.summary
+export TOP=$top SOURCES OUT SDC CELL_LIBS MACRO_LIBS
 
-yosys -q -l "$OUT/yosys.log" -c syn/synth_unit.tcl > /dev/null 2>&1 || fail "synthesis, $OUT/yosys.log"
-sta -no_init -no_splash -exit syn/sta_unit.tcl > "$OUT/sta.log" 2>&1 || fail "timing, $OUT/sta.log"
-summary=$(grep ' slack ' "$OUT/sta.log") || fail "timing, $OUT/sta.log"
-[ $(wc -l <<< "$summary") -eq $(wc -w <<< "$TOPS") ] || fail "timing, $OUT/sta.log"
+# A leaf (LEAF=1) also leaves its timing model, interface and cell counts for the levels above.
+if [ "${LEAF:-0}" = 1 ]; then
+  export VARIANT=$name
+else
+  unset VARIANT
+fi
 
-failed=0
-while read -r name summary; do
-  status=pass
-  case $summary in
-    "slack -"*) status=FAIL failed=1 ;;
-  esac
-  printf '%-5s %-18s %s  %d s\n' $status "$name" "$summary" $((SECONDS - start))
-done <<< "$summary"
-[ $failed = 0 ]
+/usr/bin/time -f %M -o "$OUT/yosys.mem" yosys -q -l "$OUT/yosys.log" -c syn/synth_unit.tcl \
+  > /dev/null 2>&1 || fail "synthesis, $OUT/yosys.log"
+/usr/bin/time -f %M -o "$OUT/sta.mem" sta -no_init -no_splash -exit syn/sta_unit.tcl \
+  > "$OUT/sta.log" 2>&1 || fail "timing, $OUT/sta.log"
+summary=$(grep "^${VARIANT:-$top} slack " "$OUT/sta.log") || fail "timing, $OUT/sta.log"
+memory=$(sort -n "$OUT/yosys.mem" "$OUT/sta.mem" | tail -1)
+
+status=pass
+case $summary in
+  *"slack -"*) status=FAIL ;;
+esac
+printf '%-5s %s  %d s  %d MB\n' $status "$summary" $((SECONDS - start)) $((memory / 1024))
+[ $status = pass ]

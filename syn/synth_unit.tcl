@@ -1,7 +1,7 @@
 source [file dirname [info script]]/read_design.tcl
 
 set out $::env(OUT)
-set hierarchical [info exists ::env(UNITS)]
+set name [expr {[info exists ::env(VARIANT)] ? $::env(VARIANT) : $top}]
 regexp {set clock_period\s+(\d+)} [read [open $::env(SDC)]] -> clock_period
 
 set lib_args {}
@@ -14,21 +14,20 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
   lappend dont_use_args -dont_use $cell
 }
 
-# UNIT NAMES
-# read_slang names every module after its first instance, so each unit gets its plain name back
-# for timing.
-if {$hierarchical} {
-  foreach unit $::env(UNITS) {
-    if {![regexp "lmf_${unit}_top\\\$$top\\.u_$unit\\M" [tee -q -s result.string ls] module]} {
-      error "no instance u_$unit of lmf_${unit}_top in $top"
+# TOP GLUE
+# Units read as black boxes are removed, and every unit pin that the top touches becomes a port of
+# its own, so that the glue is timed against the same port budgets as the units.
+if {$opaque ne ""} {
+  expose -evert {*}[lmap module $opaque {string cat t:$module}]
+  foreach module $opaque {
+    if {[string trim [tee -q -s result.string select -list t:$module]] ne ""} {
+      error "instances of $module are left in $top"
     }
-    yosys rename $module lmf_${unit}_top
-    chtype -map $module lmf_${unit}_top $top
   }
 }
 
 # GENERIC SYNTHESIS
-synth -top $top {*}[expr {$hierarchical ? {} : {-flatten}}] -booth -noabc
+synth -top $top -flatten -booth -noabc
 
 # MAPPING
 dfflibmap {*}$lib_args {*}$dont_use_args
@@ -44,15 +43,16 @@ opt_clean -purge
 check -assert -mapped
 
 # NETLIST
+if {$name ne $top} {
+  yosys rename $top $name
+}
 tee -o $out/area.rpt stat {*}$lib_args
-write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+write_verilog -noattr -noexpr -nohex -nodec $out/$name.v
 
-# TOP GLUE
-# The glue is timed alone, with every unit pin it touches turned into a port of its own.
-if {$hierarchical} {
-  copy $top ${top}_glue
-  expose -evert ${top}_glue/c:u_*
-  select -module ${top}_glue
-  write_verilog -selected -noattr -noexpr -nohex -nodec $out/${top}_glue.v
+# LEAF INTERFACE
+if {[info exists ::env(VARIANT)]} {
+  blackbox $name
+  select =$name
+  write_verilog -blackboxes -selected $out/$name.stub.v
   select -clear
 }
