@@ -34,6 +34,7 @@ rtl/sb/lmf_sb_order.v
 rtl/sb/lmf_sb_issue.v
 rtl/sb/lmf_sb_rsv.v
 rtl/sb/lmf_sb_fault.v
+rtl/sb/lmf_sb_faults.v
 rtl/sb/lmf_sb_top.v
 rtl/common/lmf_skid.v
 rtl/mmu/lmf_mmu_ecc_enc.v
