@@ -44,6 +44,7 @@ rtl/mmu/lmf_mmu_bind.v
 rtl/mmu/lmf_mmu_ret.v
 rtl/mmu/lmf_mmu_sweep.v
 rtl/mmu/lmf_mmu_ctl.v
+rtl/mmu/lmf_mmu_xlt_ports.v
 rtl/mmu/lmf_mmu_xlt.v
 rtl/mmu/lmf_mmu_pool.v
 rtl/mmu/lmf_mmu_rsv.v

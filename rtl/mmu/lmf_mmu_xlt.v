@@ -76,7 +76,6 @@ module lmf_mmu_xlt #(
     output wire                  fatal_event
 );
 
-  localparam PORTS = `LMF_XLT_PORTS;
   localparam PORT_W = 3;
   localparam TAG_W = `LMF_TAG_W;
   localparam CTX_W = `LMF_CTX_W;
@@ -88,7 +87,6 @@ module lmf_mmu_xlt #(
   localparam STATE_W = `LMF_MMU_SLOT_STATE_W;
   localparam COUNT_W = `LMF_MMU_COUNT_W;
   localparam NEED_W = `LMF_MMU_NEED_W;
-  localparam PAGE_W = `LMF_PAGE_W;
   localparam BP = `LMF_BLOCK_PAGES;
   localparam REQ_W = TAG_W + OPND_W + CNT_W + BLOCK_W;
   localparam integer PAGE_WORDS_LOG = $clog2(4 * LANES);
@@ -114,70 +112,20 @@ module lmf_mmu_xlt #(
   integer i;
   genvar p;
 
-  // PORT BUFFERS
-  wire [PORTS-1:0] skid_valid;
-  wire [PORTS-1:0] skid_ready;
-  wire [REQ_W-1:0] skid_data  [0:PORTS-1];
-
-  generate
-    for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      lmf_skid #(
-          .WIDTH(REQ_W)
-      ) u_skid (
-          .clk(clk),
-          .rst_n(rst_n),
-          .s_valid(xlt_req_valid[p]),
-          .s_ready(xlt_req_ready[p]),
-          .s_data({
-            xlt_req_tag[p*TAG_W+:TAG_W],
-            xlt_req_opnd[p*OPND_W+:OPND_W],
-            xlt_req_limb[p*CNT_W+:CNT_W],
-            xlt_req_block[p*BLOCK_W+:BLOCK_W]
-          }),
-          .m_valid(skid_valid[p]),
-          .m_ready(skid_ready[p]),
-          .m_data(skid_data[p])
-      );
-    end
-  endgenerate
-
   // ARBITRATION
   // Releases take every other turn when ports are waiting, so a kill is not starved by traffic.
-  wire [PORTS-1:0] grant;
-  reg              rel_turn_reg;
-  reg              a_valid_reg;
-  wire             a_advance;
-  wire             any_port = |skid_valid;
-  wire             pick_rel = relq_valid && (!any_port || rel_turn_reg);
-  wire             load_a = init_done && (!a_valid_reg || a_advance) && (relq_valid || any_port);
-  wire             load_rel = load_a && pick_rel;
-  wire             load_xlt = load_a && !pick_rel;
+  wire              any_port;
+  wire [PORT_W-1:0] grant_port;
+  wire [ REQ_W-1:0] grant_data;
+  reg               rel_turn_reg;
+  reg               a_valid_reg;
+  wire              a_advance;
+  wire              pick_rel = relq_valid && (!any_port || rel_turn_reg);
+  wire              load_a = init_done && (!a_valid_reg || a_advance) && (relq_valid || any_port);
+  wire              load_rel = load_a && pick_rel;
+  wire              load_xlt = load_a && !pick_rel;
 
-  lmf_rr_arb #(
-      .N(PORTS)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(skid_valid),
-      .advance(load_xlt),
-      .grant  (grant)
-  );
-
-  assign skid_ready = load_xlt ? grant : {PORTS{1'b0}};
   assign relq_ready = load_rel;
-
-  reg [PORT_W-1:0] grant_port;
-  reg [ REQ_W-1:0] grant_data;
-  always @* begin
-    grant_port = {PORT_W{1'b0}};
-    grant_data = {REQ_W{1'b0}};
-    for (i = 0; i < PORTS; i = i + 1) begin
-      if (grant[i]) begin
-        grant_port = i[PORT_W-1:0];
-        grant_data = skid_data[i];
-      end
-    end
-  end
 
   // STAGE A: SLOT CHECK
   reg               a_rel_reg;
@@ -750,21 +698,30 @@ module lmf_mmu_xlt #(
     end
   end
 
-  reg [BP*PAGE_W-1:0] rsp_wide;
-  always @* begin
-    rsp_wide = {BP * PAGE_W{1'b0}};
-    for (i = 0; i < BP; i = i + 1) begin
-      rsp_wide[i*PAGE_W+:PAGE_IDX_W] = e_pages_reg[i*PAGE_IDX_W+:PAGE_IDX_W];
-    end
-  end
-
-  generate
-    for (p = 0; p < PORTS; p = p + 1) begin : g_rsp
-      assign xlt_rsp_valid[p] = e_valid_reg && (e_port_reg == p);
-      assign xlt_rsp_err[p] = e_err_reg;
-      assign xlt_rsp_pages[p*BP*PAGE_W+:BP*PAGE_W] = rsp_wide;
-    end
-  endgenerate
+  // PORTS
+  lmf_mmu_xlt_ports #(
+      .PAGE_IDX_W(PAGE_IDX_W)
+  ) u_ports (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .xlt_req_valid(xlt_req_valid),
+      .xlt_req_ready(xlt_req_ready),
+      .xlt_req_tag  (xlt_req_tag),
+      .xlt_req_opnd (xlt_req_opnd),
+      .xlt_req_limb (xlt_req_limb),
+      .xlt_req_block(xlt_req_block),
+      .any_valid    (any_port),
+      .take         (load_xlt),
+      .take_port    (grant_port),
+      .take_data    (grant_data),
+      .rsp_valid    (e_valid_reg),
+      .rsp_port     (e_port_reg),
+      .rsp_err      (e_err_reg),
+      .rsp_pages    (e_pages_reg),
+      .xlt_rsp_valid(xlt_rsp_valid),
+      .xlt_rsp_pages(xlt_rsp_pages),
+      .xlt_rsp_err  (xlt_rsp_err)
+  );
 
   // ERRORS
   wire xlt_block_bad = block_bad && !d_rel_reg && !d_bypass_reg;
