@@ -90,21 +90,26 @@ bind lmf_mmu_pool lmf_mmu_pool_chk #(
     .fatal_event(fatal_event)
 );
 
-bind lmf_mmu_ctl lmf_mmu_ctl_chk #(
-    .REF_W(REF_W)
-) u_lmf_mmu_ctl_chk (
+bind lmf_mmu_ctl lmf_mmu_ctl_chk u_lmf_mmu_ctl_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .s2_valid  (s2_valid_reg),
-    .s2_kind   (s2_kind_reg),
-    .ref_bad   (ref_bad),
-    .ref_old   (ref_old),
-    .relq_push (relq_push_reg),
+    .relq_push (relq_push_valid),
     .relq_count(relq_count),
     .decq_push (decq_push),
     .decq_count(decq_count),
     .init_busy (init_busy_reg),
     .step_taken(take_dec || take_sweep || take_ret || take_bind)
+);
+
+bind lmf_mmu_ref lmf_mmu_ref_chk #(
+    .REF_W(REF_W)
+) u_lmf_mmu_ref_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .s2_valid(s2_valid_reg),
+    .s2_kind (s2_kind_reg),
+    .ref_bad (ref_bad),
+    .ref_old (ref_old)
 );
 
 bind lmf_mmu_rsv lmf_mmu_rsv_chk #(

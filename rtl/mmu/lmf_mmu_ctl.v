@@ -44,14 +44,14 @@ module lmf_mmu_ctl #(
     output wire [`LMF_MMU_VER_W-1:0] relq_version,
 
     // work that can still lower a context's use, for final reservation answers
-    output wire [             2:0] busy,
-    output wire [3*`LMF_CTX_W-1:0] stage_ctx,
-    output wire                    decq_push_valid,
-    output wire [  `LMF_CTX_W-1:0] decq_push_ctx,
-    output wire                    decq_pop_valid,
-    output wire [  `LMF_CTX_W-1:0] decq_pop_ctx,
-    output wire                    relq_push_valid,
-    output wire [  `LMF_CTX_W-1:0] relq_push_ctx,
+    output wire [           `LMF_MMU_CTL_STAGES-1:0] busy,
+    output wire [`LMF_MMU_CTL_STAGES*`LMF_CTX_W-1:0] stage_ctx,
+    output wire                                      decq_push_valid,
+    output wire [                    `LMF_CTX_W-1:0] decq_push_ctx,
+    output wire                                      decq_pop_valid,
+    output wire [                    `LMF_CTX_W-1:0] decq_pop_ctx,
+    output wire                                      relq_push_valid,
+    output wire [                    `LMF_CTX_W-1:0] relq_push_ctx,
 
     // control-table double errors
     output wire                  flt_event,
@@ -73,12 +73,10 @@ module lmf_mmu_ctl #(
   localparam BT_W = 1 + VER_W;
   localparam BT_CODE_W = BT_W + 7;
   localparam BT_DEPTH = `LMF_WINDOW * `LMF_MMU_OPNDS * 8;
-  localparam VER_IDX_W = $clog2(VERSIONS);
   localparam REF_W = 8;
-  localparam REF_CODE_W = REF_W + 7;
   localparam RELQ_DEPTH = 16;
   localparam DECQ_DEPTH = 8;
-  localparam RELQ_CREDIT = 5;  // issued step, three stages and the push register
+  localparam RELQ_CREDIT = 5;  // issued step and four stages
   localparam DECQ_CREDIT = 3;  // issued step and two stages
   localparam [HADDR_W-1:0] HADDR_ONE = 1;
   localparam [HADDR_W-1:0] HADDR_LAST = HANDLE_ENTRIES - 1;
@@ -108,19 +106,20 @@ module lmf_mmu_ctl #(
   assign init_done = !init_busy_reg;
 
   // QUEUES
-  wire             decq_valid;
-  wire [VER_W-1:0] decq_version;
-  wire [CTX_W-1:0] decq_ctx;
-  wire             decq_pop;
-  wire [      3:0] decq_count;
-  reg              decq_push;
-  reg  [VER_W-1:0] decq_push_version;
-  wire             unused_decq_ready;
-  wire [      4:0] relq_count;
-  reg              relq_push_reg;
-  reg  [VER_W-1:0] relq_push_version_reg;
-  reg  [CTX_W-1:0] relq_push_ctx_reg;
-  wire             unused_relq_ready;
+  wire               decq_valid;
+  wire [  VER_W-1:0] decq_version;
+  wire [  CTX_W-1:0] decq_ctx;
+  wire               decq_pop;
+  wire [        3:0] decq_count;
+  reg                decq_push;
+  reg  [  VER_W-1:0] decq_push_version;
+  wire               unused_decq_ready;
+  wire [        4:0] relq_count;
+  wire [  VER_W-1:0] relq_push_version;
+  wire               ref_bad;
+  wire [        1:0] ref_busy;
+  wire [2*CTX_W-1:0] ref_stage_ctx;
+  wire               unused_relq_ready;
 
   lmf_fifo #(
       .WIDTH(CTX_W + VER_W),
@@ -143,9 +142,9 @@ module lmf_mmu_ctl #(
   ) u_relq (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(relq_push_reg),
+      .s_valid(relq_push_valid),
       .s_ready(unused_relq_ready),
-      .s_data (relq_push_version_reg),
+      .s_data (relq_push_version),
       .m_valid(relq_valid),
       .m_ready(relq_ready),
       .m_data (relq_version),
@@ -267,25 +266,6 @@ module lmf_mmu_ctl #(
   reg [10:0] bt_waddr;
   reg [BT_W-1:0] bt_wdata;
   wire [BT_CODE_W-1:0] bt_wcode;
-  wire [REF_CODE_W-1:0] ref_rcode;
-  reg ref_re;
-  // Version numbers stay below VERSIONS, so the top bit is unused at small page counts.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [VER_W-1:0] ref_raddr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg ref_we;
-  // The count is written from a register one cycle after stage 2, because the write data fans out
-  // to every bank of the RAM.
-  reg ref_wq1_valid_reg;
-  reg [VER_W-1:0] ref_wq1_version_reg;
-  reg [REF_W-1:0] ref_wq1_count_reg;
-  reg [REF_CODE_W-1:0] ref_wq1_code_reg;
-  reg ref_wq2_valid_reg;
-  reg [VER_W-1:0] ref_wq2_version_reg;
-  reg [REF_W-1:0] ref_wq2_count_reg;
-  reg [VER_W-1:0] ref_waddr;
-  reg [REF_W-1:0] ref_wdata;
-  wire [REF_CODE_W-1:0] ref_wcode;
 
   // One row holds both words of a handle, each with its own check bits. A step that changes one
   // word writes the other back exactly as read, so an error in it stays visible.
@@ -338,26 +318,6 @@ module lmf_mmu_ctl #(
       .we   (bt_we),
       .waddr(bt_waddr),
       .wdata(bt_wcode)
-  );
-
-  lmf_mmu_ecc_enc #(
-      .WIDTH(REF_W)
-  ) u_ref_enc (
-      .data(ref_wdata),
-      .code(ref_wcode)
-  );
-
-  lmf_ram_1r1w #(
-      .DEPTH(VERSIONS),
-      .WIDTH(REF_CODE_W)
-  ) u_ref (
-      .clk  (clk),
-      .re   (ref_re),
-      .raddr(ref_raddr[VER_IDX_W-1:0]),
-      .rdata(ref_rcode),
-      .we   (ref_wq1_valid_reg),
-      .waddr(ref_wq1_version_reg[VER_IDX_W-1:0]),
-      .wdata(ref_wq1_code_reg)
   );
 
   // STAGE 1: HANDLE AND BIND TABLE UPDATE
@@ -603,97 +563,24 @@ module lmf_mmu_ctl #(
   assign vnew_valid   = s1_creates;
   assign vnew_ctx     = `LMF_MMU_STEP_CTX(s1_step_reg);
 
-  // STAGE 2: REFERENCE COUNT
-  reg             s2_valid_reg;
-  reg [      1:0] s2_kind_reg;
-  reg [VER_W-1:0] s2_version_reg;
-  reg [REF_W-1:0] s2_value_reg;
-  reg [CTX_W-1:0] s2_ctx_reg;
-
-  always @* begin
-    ref_re    = s1_valid_reg && op_valid && (op_kind != OP_SET);
-    ref_raddr = op_version;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg   <= 1'b0;
-      s2_kind_reg    <= OP_DEC1;
-      s2_version_reg <= {VER_W{1'b0}};
-      s2_value_reg   <= {REF_W{1'b0}};
-      s2_ctx_reg     <= {CTX_W{1'b0}};
-    end else begin
-      s2_valid_reg   <= s1_valid_reg && op_valid;
-      s2_kind_reg    <= op_kind;
-      s2_version_reg <= op_version;
-      s2_value_reg   <= op_value;
-      s2_ctx_reg     <= `LMF_MMU_STEP_CTX(s1_step_reg);
-    end
-  end
-
-  wire [REF_W-1:0] ref_raw;
-  wire             ref_bad_raw;
-  wire             unused_ref_corrected;
-
-  lmf_mmu_ecc_dec #(
-      .WIDTH(REF_W)
-  ) u_ref_dec (
-      .code         (ref_rcode),
-      .data         (ref_raw),
-      .corrected    (unused_ref_corrected),
-      .uncorrectable(ref_bad_raw)
+  // REFERENCE COUNTS
+  lmf_mmu_ref #(
+      .VERSIONS(VERSIONS)
+  ) u_counts (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_valid         (s1_valid_reg && op_valid),
+      .op_kind          (op_kind),
+      .op_version       (op_version),
+      .op_value         (op_value),
+      .op_ctx           (`LMF_MMU_STEP_CTX(s1_step_reg)),
+      .relq_push_valid  (relq_push_valid),
+      .relq_push_version(relq_push_version),
+      .relq_push_ctx    (relq_push_ctx),
+      .ref_bad          (ref_bad),
+      .busy             (ref_busy),
+      .stage_ctx        (ref_stage_ctx)
   );
-
-  // The two writes still ahead of the RAM are forwarded. The newer is in the write register, and
-  // the older is landing in the RAM on the edge the read was taken, so the RAM word is undefined.
-  wire ref_hit1 = ref_wq1_valid_reg && (ref_wq1_version_reg == s2_version_reg);
-  wire ref_hit2 = ref_wq2_valid_reg && (ref_wq2_version_reg == s2_version_reg);
-  wire ref_forward = ref_hit1 || ref_hit2;
-  wire [REF_W-1:0] ref_old = ref_hit1 ? ref_wq1_count_reg : ref_hit2 ? ref_wq2_count_reg : ref_raw;
-  wire ref_bad = s2_valid_reg && (s2_kind_reg != OP_SET) && !ref_forward && ref_bad_raw;
-  reg [REF_W-1:0] ref_new;
-
-  always @* begin
-    case (s2_kind_reg)
-      OP_INC:  ref_new = ref_old + 8'd1;
-      OP_DEC1: ref_new = ref_old - 8'd1;
-      OP_DEC2: ref_new = ref_old - 8'd2;
-      default: ref_new = s2_value_reg;
-    endcase
-    ref_we    = s2_valid_reg && !ref_bad;
-    ref_waddr = s2_version_reg;
-    ref_wdata = ref_new;
-  end
-
-  // A count whose word is uncorrectable is left alone, which pins the version and its pages.
-  wire release_now = s2_valid_reg && !ref_bad && (s2_kind_reg != OP_SET) && (s2_kind_reg != OP_INC) &&
-      (ref_new == {REF_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ref_wq1_valid_reg     <= 1'b0;
-      ref_wq1_version_reg   <= {VER_W{1'b0}};
-      ref_wq1_count_reg     <= {REF_W{1'b0}};
-      ref_wq1_code_reg      <= {REF_CODE_W{1'b0}};
-      ref_wq2_valid_reg     <= 1'b0;
-      ref_wq2_version_reg   <= {VER_W{1'b0}};
-      ref_wq2_count_reg     <= {REF_W{1'b0}};
-      relq_push_reg         <= 1'b0;
-      relq_push_version_reg <= {VER_W{1'b0}};
-      relq_push_ctx_reg     <= {CTX_W{1'b0}};
-    end else begin
-      ref_wq1_valid_reg     <= ref_we;
-      ref_wq1_version_reg   <= ref_waddr;
-      ref_wq1_count_reg     <= ref_wdata;
-      ref_wq1_code_reg      <= ref_wcode;
-      ref_wq2_valid_reg     <= ref_wq1_valid_reg;
-      ref_wq2_version_reg   <= ref_wq1_version_reg;
-      ref_wq2_count_reg     <= ref_wq1_count_reg;
-      relq_push_reg         <= release_now;
-      relq_push_version_reg <= s2_version_reg;
-      relq_push_ctx_reg     <= s2_ctx_reg;
-    end
-  end
 
   // ERRORS
   // A bad handle word seen by a source bind only fails the bind. Any other bad word loses a
@@ -709,12 +596,12 @@ module lmf_mmu_ctl #(
   assign fatal_event = (s1_valid_reg && lost) || ref_bad;
 
   assign decq_push_ctx = `LMF_MMU_STEP_CTX(s1_step_reg);
-  assign busy = {s0_valid_reg, s1_valid_reg, s2_valid_reg};
-  assign stage_ctx = {`LMF_MMU_STEP_CTX(s0_step_reg), `LMF_MMU_STEP_CTX(s1_step_reg), s2_ctx_reg};
+  assign busy = {s0_valid_reg, s1_valid_reg, ref_busy};
+  assign stage_ctx = {
+    `LMF_MMU_STEP_CTX(s0_step_reg), `LMF_MMU_STEP_CTX(s1_step_reg), ref_stage_ctx
+  };
   assign decq_push_valid = decq_push;
   assign decq_pop_valid = decq_pop;
   assign decq_pop_ctx = decq_ctx;
-  assign relq_push_valid = relq_push_reg;
-  assign relq_push_ctx = relq_push_ctx_reg;
 
 endmodule

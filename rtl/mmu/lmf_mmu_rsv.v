@@ -50,8 +50,8 @@ module lmf_mmu_rsv #(
     input wire [     `LMF_CTX_W-1:0] vdone_ctx,
 
     // releases still under way
-    input wire [             2:0] stage_busy,
-    input wire [3*`LMF_CTX_W-1:0] stage_ctx,
+    input wire [                     `LMF_MMU_CTL_STAGES-1:0] stage_busy,
+    input wire [`LMF_MMU_CTL_STAGES*`LMF_CTX_W-1:0] stage_ctx,
     input wire                    decq_push_valid,
     input wire [  `LMF_CTX_W-1:0] decq_push_ctx,
     input wire                    decq_pop_valid,
@@ -318,7 +318,7 @@ module lmf_mmu_rsv #(
       end
     end
     in_pipe = {CTXS{1'b0}};
-    for (s = 0; s < 3; s = s + 1) begin
+    for (s = 0; s < `LMF_MMU_CTL_STAGES; s = s + 1) begin
       if (stage_busy[s]) in_pipe[stage_ctx[s*CTX_W+:CTX_W]] = 1'b1;
     end
     if (relq_push_valid) in_pipe[relq_push_ctx] = 1'b1;

@@ -364,8 +364,8 @@ module lmf_mmu_top #(
   wire               relq_valid;
   wire               relq_ready;
   wire [  VER_W-1:0] relq_version;
-  wire [        2:0] ctl_busy;
-  wire [3*CTX_W-1:0] ctl_stage_ctx;
+  wire [      `LMF_MMU_CTL_STAGES-1:0] ctl_busy;
+  wire [`LMF_MMU_CTL_STAGES*CTX_W-1:0] ctl_stage_ctx;
   wire               decq_push_valid;
   wire [  CTX_W-1:0] decq_push_ctx;
   wire               decq_pop_valid;

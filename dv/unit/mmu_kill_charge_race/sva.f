@@ -1,6 +1,7 @@
 dv/sva/lmf_mmu_top_chk.sv
 dv/sva/lmf_mmu_pool_chk.sv
 dv/sva/lmf_mmu_ctl_chk.sv
+dv/sva/lmf_mmu_ref_chk.sv
 dv/sva/lmf_mmu_rsv_chk.sv
 dv/sva/lmf_mmu_xlt_chk.sv
 dv/sva/lmf_mmu_bind.sv

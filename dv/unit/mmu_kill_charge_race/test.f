@@ -12,6 +12,7 @@ rtl/mmu/lmf_mmu_slot.v
 rtl/mmu/lmf_mmu_bind.v
 rtl/mmu/lmf_mmu_ret.v
 rtl/mmu/lmf_mmu_sweep.v
+rtl/mmu/lmf_mmu_ref.v
 rtl/mmu/lmf_mmu_ctl.v
 rtl/mmu/lmf_mmu_xlt_ports.v
 rtl/mmu/lmf_mmu_xlt.v
