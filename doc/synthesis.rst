@@ -113,8 +113,8 @@ and out of its leaves, and the leaves have lines of their own in the results.
 Results
 -------
 
-The leaves below were measured by the first ``make synth`` run, which had not reached the units
-when this note was written. Cells and area exclude macros, which are counted on their own.
+The leaves below were measured by the first ``make synth`` run. Cells and area exclude macros, which
+are counted on their own, and include the leaves nested in a leaf.
 
 .. list-table:: Leaves, slow corner, 2,500 ps
    :header-rows: 1
@@ -123,33 +123,64 @@ when this note was written. Cells and area exclude macros, which are counted on 
      - worst setup slack
      - cells
      - cell area
+     - macros
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 1)
      - +317.8 ps
      - 15,083
      - 2,148.9 um2
+     - 0
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 40)
      - +303.8 ps
      - 15,506
      - 2,289.9 um2
+     - 0
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 74)
      - +325.8 ps
      - 15,891
      - 2,412.6 um2
+     - 0
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 80)
      - +411.0 ps
      - 15,921
      - 2,432.9 um2
+     - 0
    * - ``lmf_ntt_bfly``
      - +751.9 ps
      - 20,533
      - 3,142.1 um2
+     - 0
+   * - ``lmf_mau_lane``
+     - -415.7 ps
+     - 16,825
+     - 2,452.2 um2
+     - 0
+   * - ``lmf_scale_lane``
+     - +221.7 ps
+     - 30,714
+     - 4,243.6 um2
+     - 0
+   * - ``lmf_spm_slice``
+     - +718.0 ps
+     - 878
+     - 129.8 um2
+     - 1
+   * - ``lmf_spm_lane``
+     - +717.9 ps
+     - 7,301
+     - 894.1 um2
+     - 4
 
-The units and the glue of ``lmf_top`` have not been timed at full size with this flow yet. The
-control units were synthesized flat at full size from their own file lists before it existed, with
-the same constraints, and gave the figures below. ``lmf_host_top`` gives the same figures in the new
-flow.
+``lmf_mau_lane`` fails. Its worst path runs from the ``add_q`` input through the one-stage modular
+adder (``lmf_modadd``) to its result register and takes 2,342 ps after the 500 ps input budget. The
+path needs a second adder stage or a registered modulus in the lane, which has not been done.
 
-.. list-table:: Control units synthesized flat
+The first run was stopped after the units below, and the other units and the glue of ``lmf_top``
+have not been timed with this flow yet, so no total is given. Each step stayed under 3.1 GB. The
+same unit step run on its own for ``lmf_mmu_top`` (``syn/synth_unit.sh build/synth
+lmf_mmu_top:rtl/mmu/mmu.f``, without the leaf list) gave +137.5 ps, 88,767 cells and 11,505.7 um2,
+because the black-box options change the order in which the design is read.
+
+.. list-table:: Units, slow corner, 2,500 ps
    :header-rows: 1
 
    * - unit
@@ -157,26 +188,49 @@ flow.
      - cells
      - cell area
      - macros
+     - wall time
    * - ``lmf_host_top``
      - +1,564.3 ps
      - 1,007
      - 152.2 um2
      - 0
+     - 13 s
    * - ``lmf_ctx_top``
-     - +151.8 ps
-     - 88,292
-     - 12,313.5 um2
+     - +85.8 ps
+     - 88,192
+     - 12,313.2 um2
      - 16
+     - 217 s
    * - ``lmf_cmd_top``
-     - +111.9 ps
-     - 66,743
-     - 9,381.6 um2
+     - +110.5 ps
+     - 69,228
+     - 9,732.3 um2
      - 32
-   * - ``lmf_mmu_top``, before the count read stage
-     - -21.1 ps
-     - 88,603
-     - 11,462.5 um2
+     - 318 s
+   * - ``lmf_sb_top``
+     - +386.1 ps
+     - 130,041
+     - 18,265.4 um2
+     - 0
+     - 485 s
+   * - ``lmf_mmu_top``
+     - +145.4 ps
+     - 88,984
+     - 11,531.6 um2
      - 212
+     - 181 s
+
+Before this flow existed, the other control units were synthesized flat at full size from their
+own file lists with the same constraints. ``lmf_mmu_top`` then missed by 21.1 ps.
+
+.. list-table:: Control units synthesized flat, earlier
+   :header-rows: 1
+
+   * - unit
+     - worst setup slack
+     - cells
+     - cell area
+     - macros
    * - ``lmf_dma_top``
      - +221.1 ps
      - 193,224
@@ -192,6 +246,10 @@ flow.
      - 34,274
      - 4,901.1 um2
      - 0
+
+The unit step with leaves was also run on ``lmf_ntt_top`` at 16 lanes, where it gave +840.1 ps,
+901,369 cells and 122,932.1 um2 with 17 leaf instances, in 2,606 s and 2.2 GB. The NTT unit's own
+logic is therefore most of its size, and its full-size step is expected to be the longest of the run.
 
 Critical paths
 --------------
