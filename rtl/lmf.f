@@ -34,6 +34,7 @@ rtl/sb/lmf_sb_order.v
 rtl/sb/lmf_sb_issue.v
 rtl/sb/lmf_sb_rsv.v
 rtl/sb/lmf_sb_fault.v
+rtl/sb/lmf_sb_faults.v
 rtl/sb/lmf_sb_top.v
 rtl/common/lmf_skid.v
 rtl/mmu/lmf_mmu_ecc_enc.v
@@ -42,7 +43,9 @@ rtl/mmu/lmf_mmu_slot.v
 rtl/mmu/lmf_mmu_bind.v
 rtl/mmu/lmf_mmu_ret.v
 rtl/mmu/lmf_mmu_sweep.v
+rtl/mmu/lmf_mmu_ref.v
 rtl/mmu/lmf_mmu_ctl.v
+rtl/mmu/lmf_mmu_xlt_ports.v
 rtl/mmu/lmf_mmu_xlt.v
 rtl/mmu/lmf_mmu_pool.v
 rtl/mmu/lmf_mmu_rsv.v
@@ -106,6 +109,7 @@ rtl/perm/lmf_perm_wbuf.v
 rtl/perm/lmf_perm_top.v
 rtl/scale/lmf_scale_lane.v
 rtl/scale/lmf_scale_ctrl.v
+rtl/scale/lmf_scale_streams.v
 rtl/scale/lmf_scale_top.v
 rtl/rel/lmf_rel_wdog.v
 rtl/rel/lmf_rel_scrub.v
