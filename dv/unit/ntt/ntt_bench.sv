@@ -509,17 +509,21 @@ module ntt_bench #(
   // =====================================================================
   // FAULT INJECTION
   // =====================================================================
-  // Kind 1 holds the error output of one layer-1 butterfly high for a cycle, which is what a
-  // residue mismatch anywhere in that butterfly produces.
+  // Kind 1 holds the error output of one layer-1 butterfly high, which is what a residue mismatch
+  // anywhere in that butterfly produces. The force starts at the first valid butterfly output at or
+  // after the given cycle, because a table fill of up to fill_max cycles may delay the first row.
   integer core_fault_at = -1;
+  integer core_fault_end = -1;
 
   always @(posedge clk) begin
-    if (core_fault_at >= 0 && cycle == core_fault_at) begin
+    if (core_fault_at >= 0 && cycle >= core_fault_at && dut.u_core.first_out_valid) begin
       force dut.u_core.first_err[0] = 1'b1;
+      core_fault_end = cycle + 40;
+      core_fault_at  = -1;
     end
-    if (core_fault_at >= 0 && cycle == core_fault_at + 40) begin
+    if (core_fault_end >= 0 && cycle == core_fault_end) begin
       release dut.u_core.first_err[0];
-      core_fault_at = -1;
+      core_fault_end = -1;
     end
   end
 
