@@ -86,8 +86,8 @@ Command flow
    a context and round robin across contexts.
 6. Units translate operand blocks through their own port of the memory manager and stream rows through
    the scratchpad. A destination block's pages are allocated on its first translation.
-7. A unit completes with a status. A first ``ST_RESIDUE`` reissues the entry in place. Any other status
-   retires it. A clean retire commits the destination version to its handle.
+7. A unit completes with a status. A first ``ST_RESIDUE`` or ``ST_TWIDDLE`` reissues the entry in
+   place. Any other status retires it. A clean retire commits the destination version to its handle.
 8. JOB_END retires when every older entry of its context has retired. The context manager then unmaps the
    context's handles, returns the reservation, and writes the completion record.
 
@@ -510,14 +510,18 @@ Poison is carried per word: a butterfly with a poisoned input poisons both outpu
      - ``ST_BUSERR``
    * - a poisoned word in a read row, or ``xlt_rsp_err``
      - ``ST_UNCORR``
-   * - ``out_err`` of a multiplier or butterfly, ``spm_wr_err``, ``tw_rd_uncorr``
+   * - ``tw_rd_uncorr``
+     - ``ST_TWIDDLE``
+   * - ``out_err`` of a multiplier or butterfly, ``spm_wr_err``
      - ``ST_RESIDUE``
    * - none of these
      - ``ST_CLEAN``
 
 When several apply, the status highest in the table wins. After ``tw_rd_uncorr`` the unit stops
 reading the slot and ends the operation at its next group, as for a kill, but completes it with
-``ST_RESIDUE``. A degree that the lane count cannot hold completes at once with ``ST_UNCORR``.
+``ST_TWIDDLE``. The twiddle loader keeps this flag apart from its multiplier check, because the
+scoreboard needs it to report ``LMF_FAULT_TWIDDLE`` when the reissue fails too. A degree that the lane
+count cannot hold completes at once with ``ST_UNCORR``.
 
 Interface
 ~~~~~~~~~
@@ -606,9 +610,10 @@ evaluation, and products from a schoolbook negacyclic product.
        queued operation of another degree and prime; kill of a running and a queued operation;
        forced residue failure and retry; single-bit upsets of q, N^-1 and their residues in the
        micro-operation and in the slot registers, and of a twiddle word after the streamer's
-       decoder, each failing and then retried clean; uncorrectable twiddle beat, error fill,
-       write-port recheck failure, poisoned input
-     - Verilator; Icarus runs a short list (one forward, a round trip, a kill, a retry)
+       decoder, each failing and then retried clean; uncorrectable twiddle beat (``ST_TWIDDLE``)
+       and its clean reissue, error fill, write-port recheck failure, poisoned input
+     - Verilator; Icarus runs a short list (one forward, a round trip, a kill, a retry, an
+       uncorrectable twiddle beat and its reissue)
    * - ``ntt_large``
      - 16
      - 8,192 to 32,768 points forward, inverse and round trip, products up to 16,384 points
@@ -1992,7 +1997,7 @@ Reads
 
 ``tw_rd_data`` is the corrected beat two cycles after ``tw_rd_valid``. If a word of the beat is
 uncorrectable, ``tw_rd_uncorr`` is high with the data and the slot's tag stops being live. The NTT
-unit then completes its operation ``ST_RESIDUE``. The reissue asks for the table again and gets a
+unit then completes its operation ``ST_TWIDDLE``. The reissue asks for the table again and gets a
 fresh fill. A slot is read only in READY and written only in FILL, so one RAM port per slot serves
 both, and a checker asserts that they never meet.
 
@@ -2265,7 +2270,7 @@ Each entry then passes through these phases:
      - at its unit
      - completion
    * - retry
-     - first ``ST_RESIDUE`` seen, waiting to reissue
+     - first ``ST_RESIDUE`` or ``ST_TWIDDLE`` seen, waiting to reissue
      - picked for reissue, dropped by a kill
    * - done
      - final, waiting for the retire port
@@ -2390,10 +2395,18 @@ Completions and the kill are registered before they act. A completion whose inpu
      - reissue in place
      - none yet
      - none
-   * - second ``ST_RESIDUE``
+   * - first ``ST_TWIDDLE``
+     - reissue in place
+     - none yet
+     - none
+   * - ``ST_RESIDUE`` after a reissue
      - retire
      - 0
      - ``LMF_FAULT_RESIDUE``
+   * - ``ST_TWIDDLE`` after a reissue
+     - retire
+     - 0
+     - ``LMF_FAULT_TWIDDLE``
    * - ``ST_UNCORR``
      - retire
      - 0
@@ -2607,7 +2620,7 @@ event against a program-order reference. It checks that:
   included;
 - writers of a handle commit in program order, and every entry retires exactly once;
 - a reissue goes to the same port with the same tag and ``iss_retry``, after exactly one
-  ``ST_RESIDUE``;
+  ``ST_RESIDUE`` or ``ST_TWIDDLE``;
 - FENCE and JOB_END retire after every older entry, and nothing younger issues before them;
 - reservations are asked in program order, and a job that declared its exact sequential peak never
   faults;
@@ -2628,8 +2641,9 @@ outputs, the order matrices, the phase rules of every slot and the issue limit.
    * - test
      - content
    * - ``sb``
-     - random hazard traffic over eight contexts on fixed seeds, residue failures, faults, host
-       aborts, reservations at the exact sequential peak, a reset in mid-traffic and a dispatch in
+     - random hazard traffic over eight contexts on fixed seeds, residue failures (half of those on
+       the NTT port as ``ST_TWIDDLE``), faults, host aborts, reservations at the exact sequential
+       peak, a reset in mid-traffic and a dispatch in
        the first cycle after it
    * - ``sb_directed``
      - the directed cases below
@@ -2677,6 +2691,10 @@ dispatch is taken in the first cycle after reset.
    * - ``fault_codes``
      - second residue failure, ``ST_UNCORR``, bus errors on the DMA, key and NTT ports and
        ``ST_ADDR`` give their codes, one report each, and each failing entry retires before its kill
+   * - ``twiddle_codes``
+     - ``ST_TWIDDLE`` is reissued once like ``ST_RESIDUE``. Twice gives ``LMF_FAULT_TWIDDLE``, then
+       clean commits with no fault, ``ST_RESIDUE`` then ``ST_TWIDDLE`` gives
+       ``LMF_FAULT_TWIDDLE``, and ``ST_TWIDDLE`` then ``ST_RESIDUE`` gives ``LMF_FAULT_RESIDUE``
    * - ``completion_meets_kill``
      - a clean completion and a first residue failure in the cycle that the kill starts retire
        without commit, without a reissue and without a fault
@@ -2697,8 +2715,8 @@ dispatch is taken in the first cycle after reset.
 Results
 ^^^^^^^
 
-Run with ``dv/scripts/run_test.sh`` on a shared 8-core host. The Verilator times are mostly the C++
-build. Icarus runs the random test at a third of the Verilator length.
+Run with ``dv/scripts/run_test.sh`` on a shared 8-core host. Icarus runs the random test at a third
+of the Verilator length.
 
 .. list-table::
    :header-rows: 1
@@ -2707,11 +2725,11 @@ build. Icarus runs the random test at a third of the Verilator length.
      - Verilator 5.052 (checkers on)
      - Icarus 13
    * - ``sb``
-     - pass in 55 s to 100 s, 1,673 issues, 24 reissues, 13 kills, 734 no-fit answers
-     - pass in 18 s, 631 issues, 11 reissues, 7 kills, 271 no-fit answers
+     - pass, 1,662 issues, 45 reissues, 15 kills, 692 no-fit answers, 3 ``ST_TWIDDLE``
+     - pass, 645 issues, 11 reissues, 7 kills, 301 no-fit answers, 1 ``ST_TWIDDLE``
    * - ``sb_directed``
-     - pass in 44 s to 80 s, 22 cases
-     - pass in 5 s, 22 cases
+     - pass, 28 cases
+     - pass, 28 cases
 
 We also applied single-line faults to a copy of the RTL and ran them under Icarus. Each of these was
 caught: a missing write-after-write or source-2 compare, a missing FENCE dependence, FREE not
@@ -3029,12 +3047,14 @@ Besides the reports in the table above, the counters take these events:
 - ``LMF_SRC_SPM``, every cycle with ``spm_evt_corrected``;
 - ``LMF_SRC_MAU`` to ``LMF_SRC_SCALE``, every completion of that unit with ``ST_RESIDUE``;
 - ``LMF_SRC_DMA``, every DMA completion with ``ST_BUSERR``;
-- ``LMF_SRC_KEY``, every key streamer completion with ``ST_BUSERR`` or ``ST_RESIDUE``.
+- ``LMF_SRC_KEY``, every key streamer completion with ``ST_BUSERR`` or ``ST_RESIDUE``, and every NTT
+  completion with ``ST_TWIDDLE``.
 
 We count residue failures from the completions rather than from the scoreboard. Its ``evt_retry``
 pulse does not say which unit failed, and its fault report covers only the second failure, so neither
 ``evt_retry`` nor ``evt_retire_clean`` is used. A twiddle word found uncorrectable by the NTT unit
-comes back as ``ST_RESIDUE`` on the NTT port and counts there. A write-port check failure of the DMA
+comes back as ``ST_TWIDDLE`` on the NTT port and counts as a streamer buffer word, like an
+uncorrectable key word. A write-port check failure of the DMA
 has no counter.
 
 An event reported in cycle t is added at the end of cycle t+2, so a read sampled in cycle t+3
@@ -3105,11 +3125,11 @@ run under Verilator.
    * - Verilator 5.052
      - pass
      - 464
-     - 1,403
+     - 1,433
      - 26 s build, under 1 s run
    * - Icarus 13
      - pass
-     - 461
+     - 459
      - 1,375
      - 8 s
 
@@ -3121,8 +3141,9 @@ The test runs these phases:
 - watchdogs that expire (budget 1, two contexts in one cycle, a job ending exactly at its budget) and
   that do not (job ending one cycle early, budget zero, a budget changed after admission);
 - scrubber reports in consecutive cycles on committed, uncommitted and free pages;
-- every completion status on every tap, scoreboard faults of each unit kind, an abort and a fatal
-  report, counter saturation from a deposited value, a counter clear among events of nearby cycles,
+- every completion status on every tap, ``ST_TWIDDLE`` on the NTT tap alone and beside a key
+  streamer event in one cycle, scoreboard faults of each unit kind, an abort and a fatal report,
+  counter saturation from a deposited value, a counter clear among events of nearby cycles,
   log overflow with 41 entries, and four streams reporting every cycle for 12 cycles (26 of 48
   entries kept, compared as an ordered subsequence);
 - 9,000 cycles of random faults, clears, jobs, scrubber reports and completions in six rounds, each

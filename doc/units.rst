@@ -279,13 +279,17 @@ Issue (``lmf_sb_top`` to each execution unit). The scoreboard has one issue port
    * - ``cpl_status``
      - unit to sb
      - ``STATUS_W``
-     - ``ST_CLEAN``, ``ST_RESIDUE``, ``ST_UNCORR``, ``ST_BUSERR``, ``ST_ABORTED`` or ``ST_ADDR``
+     - ``ST_CLEAN``, ``ST_RESIDUE``, ``ST_UNCORR``, ``ST_BUSERR``, ``ST_ABORTED``, ``ST_ADDR`` or
+       ``ST_TWIDDLE``
 
-``ST_RESIDUE`` is the retryable status. A unit reports it for a residue check failure, a write-port
-recheck failure, and an uncorrectable word in a streamer buffer. The first one makes the scoreboard
-reissue the entry to the same unit kind with ``iss_retry`` high, keeping its slot, hazard position and
-every binding. A second one, and every other status except ``ST_CLEAN``, retires the entry and faults the
-context.
+``ST_RESIDUE`` and ``ST_TWIDDLE`` are the retryable statuses. A unit reports ``ST_RESIDUE`` for a
+residue check failure, a write-port recheck failure and an uncorrectable word in a key buffer half.
+The NTT unit reports ``ST_TWIDDLE`` for an uncorrectable word read from a twiddle slot. The first
+retryable status of an entry makes the scoreboard reissue it to the same unit kind with ``iss_retry``
+high, keeping its slot, hazard position and every binding. A second one, and every other status except
+``ST_CLEAN``, retires the entry and faults the context. The fault code follows the status of the
+failing reissue, so ``ST_TWIDDLE`` gives ``FAULT_TWIDDLE`` and ``ST_RESIDUE`` gives ``FAULT_RESIDUE``,
+whatever the first failure was.
 
 Binding, retire and reservation (``lmf_sb_top`` and ``lmf_mmu_top``)
 
@@ -577,7 +581,7 @@ it, filling the slot if its tag does not match.
      - key to ntt
      - 1
      - with the data, the beat had an uncorrectable word, so the slot is invalidated and the operation
-       reports ``ST_RESIDUE``
+       reports ``ST_TWIDDLE``
    * - ``tw_release_valid``, ``tw_release_slot``
      - ntt to key
      - 1, 1

@@ -729,20 +729,23 @@ the harness inverts bits 40 and 41 of the RAM row of beat 1, the pair that the s
 uses for an uncorrectable word. The
 harness follows the bindings at the twiddle ports of the NTT unit and the streamer (a request joins
 the slot named by its ``tw_rsp_slot`` and leaves it at ``tw_release_valid``), and counts reissues on
-``ntt_iss_retry`` and ``ST_RESIDUE`` completions per context. Following the fault table of the
+``ntt_iss_retry`` and ``ST_TWIDDLE`` completions per context. Following the fault table of the
 interface specification, we expect both contexts bound at the flip, one reissue of each transform,
 one more fill of the table (two table bursts in all), no fault record and no error log entry, and both
 results equal to the model's. ``top_contain_twiddle_uncorr_twice`` flips the refill as well, so both
 reissues fail and both contexts must fault with ``LMF_FAULT_TWIDDLE``.
 
-We ran both in Verilator on their own. In ``top_contain_twiddle_uncorr`` both contexts were bound at
-the flip, each transform failed once and was reissued once, the table was read in two bursts and
-both results matched, in 10,990 cycles. In ``top_contain_twiddle_uncorr_twice`` both reissues failed
-on the flipped refill and both contexts faulted, but with ``LMF_FAULT_RESIDUE`` (0x01) in the record,
-``CTX_STATUS`` and the error log instead of ``LMF_FAULT_TWIDDLE`` (0x0D). The test is listed in
-``dv/known_failing.txt``. Note that the unit boundaries note reports an uncorrectable twiddle word as
-``ST_RESIDUE``, like a residue failure, so the scoreboard cannot tell the two apart from the
-completion status alone.
+The NTT unit completes a transform that read an uncorrectable twiddle word with ``ST_TWIDDLE``,
+which the scoreboard retries once like ``ST_RESIDUE`` and turns into ``LMF_FAULT_TWIDDLE`` when the
+reissue fails the same way. A residue failure of the reissue still gives ``LMF_FAULT_RESIDUE``.
+
+We ran both in Verilator, together with ``top_retry_inplace``, ``top_retry_second``,
+``top_contain_shared_fill`` and ``top_ext_product_1024``, and all six passed. In
+``top_contain_twiddle_uncorr`` both contexts were bound at the flip, each transform completed once
+with ``ST_TWIDDLE`` and was reissued once, the table was read in two bursts and both results matched,
+in 10,990 cycles. In ``top_contain_twiddle_uncorr_twice`` each context saw two ``ST_TWIDDLE``
+completions and one reissue, both contexts faulted with ``LMF_FAULT_TWIDDLE`` (0x0D) in the record
+and in ``CTX_STATUS``, and both ran correctly after the clear, in 9,521 cycles.
 
 In ``top_contain_poison_refill`` context 1 declares the whole scratchpad, so its LOADs are given the
 page that context 0 left with poison. The patrol report is seen at the ports only as the

@@ -73,7 +73,8 @@ module lmf_ntt_top_chk #(
 
   // COMPLETIONS AND SLOTS
   a_status_known :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_status <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |->
+      cpl_status <= 3'd4 || cpl_status == 3'd6);
 
   // The streamer drops ready with an uncorrectable beat; two reads may already be on their way.
   reg  [1:0] ready_late;

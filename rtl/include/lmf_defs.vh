@@ -195,6 +195,7 @@
 `define LMF_ST_BUSERR       3'd3   // AXI error response on the operation's bursts
 `define LMF_ST_ABORTED      3'd4   // stopped by a context kill
 `define LMF_ST_ADDR         3'd5   // host address outside the context's window
+`define LMF_ST_TWIDDLE      3'd6   // uncorrectable word read from a twiddle slot
 
 // =====================================================================
 // FAULT CODES (context status and completion records)

@@ -56,6 +56,7 @@ module lmf_ntt_ctrl #(
     output wire [              1:0] op_drop,
     input  wire [              1:0] err_residue,
     input  wire [              1:0] err_uncorr,
+    input  wire [              1:0] err_twiddle,
     input  wire [              1:0] wb_busy
 );
 
@@ -88,6 +89,7 @@ module lmf_ntt_ctrl #(
   reg     [        SLOTS-1:0] killed_reg;
   reg     [        SLOTS-1:0] residue_reg;
   reg     [        SLOTS-1:0] uncorr_reg;
+  reg     [        SLOTS-1:0] tw_uncorr_reg;
   reg     [        SLOTS-1:0] buserr_reg;
   reg     [        SLOTS-1:0] tw_sent_reg;
   reg     [        SLOTS-1:0] tw_got_reg;
@@ -218,6 +220,7 @@ module lmf_ntt_ctrl #(
     if (killed_reg[done_slot]) done_status = `LMF_ST_ABORTED;
     else if (buserr_reg[done_slot]) done_status = `LMF_ST_BUSERR;
     else if (uncorr_reg[done_slot]) done_status = `LMF_ST_UNCORR;
+    else if (tw_uncorr_reg[done_slot]) done_status = `LMF_ST_TWIDDLE;
     else if (residue_reg[done_slot]) done_status = `LMF_ST_RESIDUE;
     else done_status = `LMF_ST_CLEAN;
   end
@@ -244,6 +247,7 @@ module lmf_ntt_ctrl #(
       killed_reg <= {SLOTS{1'b0}};
       residue_reg <= {SLOTS{1'b0}};
       uncorr_reg <= {SLOTS{1'b0}};
+      tw_uncorr_reg <= {SLOTS{1'b0}};
       buserr_reg <= {SLOTS{1'b0}};
       tw_sent_reg <= {SLOTS{1'b0}};
       tw_got_reg <= {SLOTS{1'b0}};
@@ -267,6 +271,7 @@ module lmf_ntt_ctrl #(
         if (kill_hit[slot]) killed_reg[slot] <= 1'b1;
         if (err_residue[slot] || guard_err_reg[slot]) residue_reg[slot] <= 1'b1;
         if (err_uncorr[slot]) uncorr_reg[slot] <= 1'b1;
+        if (err_twiddle[slot]) tw_uncorr_reg[slot] <= 1'b1;
 
         // queued operations that can never run go straight to draining
         if (valid_reg[slot] && phase_reg[slot] == PH_QUEUED) begin
@@ -296,6 +301,7 @@ module lmf_ntt_ctrl #(
         killed_reg[new_slot] <= kill_valid && (`LMF_UOP_CTX(iss_uop) == kill_ctx);
         residue_reg[new_slot] <= 1'b0;
         uncorr_reg[new_slot] <= 1'b0;
+        tw_uncorr_reg[new_slot] <= 1'b0;
         buserr_reg[new_slot] <= 1'b0;
         tw_sent_reg[new_slot] <= 1'b0;
         tw_got_reg[new_slot] <= 1'b0;

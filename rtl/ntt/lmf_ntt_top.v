@@ -107,6 +107,7 @@ module lmf_ntt_top #(
   wire [              1:0] wb_busy;
   wire [              1:0] err_residue;
   wire [              1:0] err_uncorr;
+  wire [              1:0] err_twiddle;
   wire [              1:0] twl_err;
   wire                     twl_halted;
   wire                     seq_stop;
@@ -217,6 +218,7 @@ module lmf_ntt_top #(
       .op_drop         (op_drop),
       .err_residue     (err_residue),
       .err_uncorr      (err_uncorr),
+      .err_twiddle     (err_twiddle),
       .wb_busy         (wb_busy)
   );
 
@@ -303,6 +305,7 @@ module lmf_ntt_top #(
       .rd_q        (op_q[rd_slot*WORD_W+:WORD_W]),
       .rd_qinv     (op_qinv[rd_slot*WORD_W+:WORD_W]),
       .err_residue (twl_err),
+      .err_twiddle (err_twiddle),
       .halted      (twl_halted),
       .tw_rd_valid (tw_rd_valid),
       .tw_rd_slot  (tw_rd_slot),

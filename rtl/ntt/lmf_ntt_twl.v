@@ -19,6 +19,7 @@ module lmf_ntt_twl #(
     input  wire [`LMF_WORD_W-1:0] rd_q,
     input  wire [`LMF_WORD_W-1:0] rd_qinv,
     output wire [            1:0] err_residue,
+    output wire [            1:0] err_twiddle,
     output wire                   halted,
 
     // twiddle slot reads
@@ -114,6 +115,7 @@ module lmf_ntt_twl #(
   reg     [            3:0] rf_count_reg;
 
   reg     [            1:0] err_reg;
+  reg     [            1:0] twiddle_err_reg;
   reg                       halted_reg;  // an uncorrectable beat was read
 
   wire    [     PASS_W-1:0] last_pass;
@@ -466,14 +468,17 @@ module lmf_ntt_twl #(
   always @(posedge clk) begin
     if (!rst_n) begin
       err_reg <= 2'b00;
+      twiddle_err_reg <= 2'b00;
     end else begin
       err_reg <= 2'b00;
-      if (data_current && tw_rd_uncorr) err_reg[rd_op_reg[RD_LAT-1]] <= 1'b1;
+      twiddle_err_reg <= 2'b00;
+      if (data_current && tw_rd_uncorr) twiddle_err_reg[rd_op_reg[RD_LAT-1]] <= 1'b1;
       if (mul_current && mul_err) err_reg[mul_meta[META_W-2]] <= 1'b1;
     end
   end
 
   assign err_residue = err_reg;
+  assign err_twiddle = twiddle_err_reg;
   assign lane_valid  = lane_valid_reg;
   assign lane_pass   = {lane_pass_reg[1], lane_pass_reg[0]};
 

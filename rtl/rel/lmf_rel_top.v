@@ -365,6 +365,7 @@ module lmf_rel_top (
   wire    [      CPL_PORTS-1:0] cpl_residue;
   wire                          dma_buserr;
   wire                          key_buserr;
+  wire                          ntt_twiddle;
   integer                       e;
   reg     [          INC_W-1:0] wdog_events;
 
@@ -377,6 +378,8 @@ module lmf_rel_top (
 
   assign dma_buserr = cpl_valid_reg[`LMF_REL_CPL_DMA] &&
       (cpl_status_reg[`LMF_REL_CPL_DMA*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
+  assign ntt_twiddle = cpl_valid_reg[`LMF_REL_CPL_NTT] &&
+      (cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_TWIDDLE);
   assign key_buserr = cpl_valid_reg[`LMF_REL_CPL_KEY] &&
       (cpl_status_reg[`LMF_REL_CPL_KEY*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
 
@@ -402,7 +405,7 @@ module lmf_rel_top (
     count_inc[`LMF_SRC_DMA*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, dma_buserr};
     count_inc[`LMF_SRC_KEY*INC_W+:INC_W] = {
       {(INC_W - 1) {1'b0}}, key_buserr || cpl_residue[`LMF_REL_CPL_KEY]
-    };
+    } + {{(INC_W - 1) {1'b0}}, ntt_twiddle};
     count_inc[`LMF_SRC_MAU*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_MAU]};
     count_inc[`LMF_SRC_NTT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_NTT]};
     count_inc[`LMF_SRC_PERM*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_PERM]};

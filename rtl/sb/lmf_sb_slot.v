@@ -133,7 +133,8 @@ module lmf_sb_slot (
             phase_next  = PH_DONE;
             commit_next = 1'b1;
             clean_next  = 1'b1;
-          end else if ((cpl_status == `LMF_ST_RESIDUE) && !tried_reg) begin
+          end else if (((cpl_status == `LMF_ST_RESIDUE) || (cpl_status == `LMF_ST_TWIDDLE))
+              && !tried_reg) begin
             phase_next = PH_RETRY;
             tried_next = 1'b1;
           end else begin

@@ -706,6 +706,7 @@ module lmf_sb_top (
       wire [   CTX_W-1:0] ctx;
       wire [    OP_W-1:0] op;
       wire                tried;
+      wire                retryable;
       reg  [ FAULT_W-1:0] code;
 
       assign tag = cpl_tag_reg[p*TAG_W+:TAG_W];
@@ -713,12 +714,14 @@ module lmf_sb_top (
       assign ctx = slot_ctx[tag*CTX_W+:CTX_W];
       assign op = slot_uop[tag*UOP_W+`LMF_UOP_OP_LSB+:OP_W];
       assign tried = slot_tried[tag];
+      assign retryable = (status == `LMF_ST_RESIDUE) || (status == `LMF_ST_TWIDDLE);
 
       always @* begin
         case (status)
           `LMF_ST_RESIDUE: code = `LMF_FAULT_RESIDUE;
           `LMF_ST_UNCORR:  code = `LMF_FAULT_UNCORR;
           `LMF_ST_ADDR:    code = `LMF_FAULT_ADDR;
+          `LMF_ST_TWIDDLE: code = `LMF_FAULT_TWIDDLE;
           `LMF_ST_BUSERR: begin
             if (p == PORT_KEY) code = `LMF_FAULT_KEY_BUS;
             else if (p == PORT_NTT) code = `LMF_FAULT_TWIDDLE;
@@ -729,7 +732,7 @@ module lmf_sb_top (
       end
 
       assign src_valid[p] = cpl_valid_reg[p] && (status != `LMF_ST_CLEAN) &&
-          !((status == `LMF_ST_RESIDUE) && !tried) &&
+          !(retryable && !tried) &&
           !(kill_valid_reg && (ctx == kill_ctx_reg));
       assign src_ctx[p*CTX_W+:CTX_W] = ctx;
       assign src_code[p*FAULT_W+:FAULT_W] = code;

@@ -686,7 +686,7 @@ module lmf_top_harness #(
   int     retire_count = 0;
   longint retire_log    [RETIRE_LOG];
   int     ntt_reissues  [`LMF_CTXS];
-  int     ntt_residues  [`LMF_CTXS];
+  int     ntt_twiddles  [`LMF_CTXS];
   longint kill_done_cycle = -1;
 
   task automatic note_issue(input logic valid, input logic ready, input logic [`LMF_UOP_W-1:0] uop,
@@ -698,9 +698,9 @@ module lmf_top_harness #(
     if (!rst_n) begin
       for (int t = 0; t < TAGS; t++) tag_ctx[t] = -1;
     end else begin
-      if (dut.ntt_cpl_valid && dut.ntt_cpl_status == `LMF_ST_RESIDUE &&
+      if (dut.ntt_cpl_valid && dut.ntt_cpl_status == `LMF_ST_TWIDDLE &&
           tag_ctx[dut.ntt_cpl_tag] >= 0)
-        ntt_residues[tag_ctx[dut.ntt_cpl_tag]]++;
+        ntt_twiddles[tag_ctx[dut.ntt_cpl_tag]]++;
       if (dut.ret_valid && tag_ctx[dut.ret_tag] >= 0) begin
         if (tag_ctx[dut.ret_tag] != retire_skip && retire_count < RETIRE_LOG) begin
           retire_log[retire_count] = cycle;
@@ -859,8 +859,8 @@ module lmf_top_harness #(
     for (int c = 0; c < `LMF_CTXS; c++) begin
       if (tw_flip_bound[c] > 0) begin
         bound++;
-        $display("twiddle: context %0d bound %0d times, %0d ST_RESIDUE completions, %0d reissues",
-                 c, tw_flip_bound[c], ntt_residues[c], ntt_reissues[c]);
+        $display("twiddle: context %0d bound %0d times, %0d ST_TWIDDLE completions, %0d reissues",
+                 c, tw_flip_bound[c], ntt_twiddles[c], ntt_reissues[c]);
         if (ntt_reissues[c] != tw_flip_bound[c])
           report($sformatf("context %0d had %0d transforms on the slot and %0d reissues", c,
                            tw_flip_bound[c], ntt_reissues[c]));
@@ -1473,7 +1473,7 @@ module lmf_top_harness #(
         tw_flip_slot = -1;
         for (int c = 0; c < `LMF_CTXS; c++) begin
           ntt_reissues[c] = 0;
-          ntt_residues[c] = 0;
+          ntt_twiddles[c] = 0;
           tw_flip_bound[c] = 0;
         end
       end else if (command == "twiddle_check") begin

@@ -15,7 +15,7 @@ END, LOAD, TABLE, ISSUE, WAIT, CHECK, MUL, KILL, FAULT, IDLE, CLEARTAGS, TIMING,
 # upset targets, as numbered in ntt_bench
 U_UOP_Q, U_UOP_CNST, U_Q, U_Q_RES, U_CNST, U_CNST_RES = range(6)
 OP_FWD, OP_INV = 0x20, 0x21
-ST_CLEAN, ST_RESIDUE, ST_UNCORR, ST_BUSERR, ST_ABORTED = 0, 1, 2, 3, 4
+ST_CLEAN, ST_RESIDUE, ST_UNCORR, ST_BUSERR, ST_ABORTED, ST_ADDR, ST_TWIDDLE = range(7)
 
 
 def bitrev(x, bits):
@@ -299,7 +299,7 @@ def batch_case(cases, q, n, limbs):
 
 
 def main_short(outdir):
-    """The few cases that Icarus can afford: both directions, a product, a kill and a retry."""
+    """The few cases that Icarus can afford: both directions, a kill and two retries."""
     cases = Cases(outdir, 16, seed=11, name="short")
     q = find_primes(1)[0]
     forward_case(cases, q, 10)
@@ -319,7 +319,18 @@ def main_short(outdir):
     cases.wait(t, ST_RESIDUE)
     cases.wait(cases.issue(False, q, n, pd[0], pd[1], pd[2], tag=t, retry=1))
     cases.check(ntt_ref(c, q, n), pd[1], n)
+    twiddle_retry_case(cases, q, n, pd, c, read=3)
     cases.finish()
+
+
+def twiddle_retry_case(cases, q, n, pages, a, read):
+    """An uncorrectable twiddle beat ends the transform with its own status, and the reissue reads
+    a refilled slot."""
+    cases.emit(FAULT, 2, read)
+    t = cases.issue(False, q, n, pages[0], pages[1], pages[2])
+    cases.wait(t, ST_TWIDDLE)
+    cases.wait(cases.issue(False, q, n, pages[0], pages[1], pages[2], tag=t, retry=1))
+    cases.check(ntt_ref(a, q, n), pages[1], n)
 
 
 def main_small(outdir):
@@ -412,9 +423,10 @@ def main_small(outdir):
         cases.wait(cases.issue(False, primes[1], n, pf[0], pf[1], pf[2], tag=t, retry=1))
         cases.check(ntt_ref(d, primes[1], n), pf[1], n)
 
-    # uncorrectable twiddle beat, error fill, write-port recheck failure
+    # uncorrectable twiddle beat, then its reissue; error fill; write-port recheck failure
+    twiddle_retry_case(cases, primes[1], n, pf, d, read=40)
     cases.emit(FAULT, 2, 40)
-    cases.wait(cases.issue(True, primes[1], n, pf[1], pf[0], pf[2]), ST_RESIDUE)
+    cases.wait(cases.issue(True, primes[1], n, pf[1], pf[0], pf[2]), ST_TWIDDLE)
     cases.emit(CLEARTAGS)
     cases.emit(FAULT, 3, 0)
     cases.wait(cases.issue(True, primes[1], n, pf[1], pf[0], pf[2]), ST_BUSERR)

@@ -719,6 +719,10 @@ module tb_rel;
             P_KEY:
             if ((cpl_status_units[i*3+:3] == `LMF_ST_BUSERR) || (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE))
               count_event(`LMF_SRC_KEY);
+            P_NTT: begin
+              if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_NTT);
+              if (cpl_status_units[i*3+:3] == `LMF_ST_TWIDDLE) count_event(`LMF_SRC_KEY);
+            end
             default: if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_MAU + i);
           endcase
         end
@@ -1076,6 +1080,13 @@ module tb_rel;
     end
     post_cpl(P_MAU, `LMF_ST_RESIDUE);
     post_cpl(P_NTT, `LMF_ST_RESIDUE);
+    post_cpl(P_KEY, `LMF_ST_RESIDUE);
+    tick(1);
+
+    // an uncorrectable twiddle word is the streamer's event, also beside a key event
+    post_cpl(P_NTT, `LMF_ST_TWIDDLE);
+    tick(1);
+    post_cpl(P_NTT, `LMF_ST_TWIDDLE);
     post_cpl(P_KEY, `LMF_ST_RESIDUE);
     tick(1);
     post_fault(S_SB, 4'd0, `LMF_FAULT_RESIDUE, sb_info(2'd0, `LMF_OP_MUL, `LMF_ST_RESIDUE, 5'd0));

@@ -335,6 +335,7 @@ module sb_bench (
   integer n_dispatch;
   integer n_issue;
   integer n_reissue;
+  integer n_twiddle;  // random ST_TWIDDLE completions
   integer n_retire;
   integer n_commit;
   integer n_faults;
@@ -587,6 +588,7 @@ module sb_bench (
         `LMF_ST_RESIDUE: fault_code = `LMF_FAULT_RESIDUE;
         `LMF_ST_UNCORR: fault_code = `LMF_FAULT_UNCORR;
         `LMF_ST_ADDR: fault_code = `LMF_FAULT_ADDR;
+        `LMF_ST_TWIDDLE: fault_code = `LMF_FAULT_TWIDDLE;
         `LMF_ST_BUSERR:
         fault_code = (port == 5) ? `LMF_FAULT_KEY_BUS :
             (port == 1) ? `LMF_FAULT_TWIDDLE : `LMF_FAULT_DATA_BUS;
@@ -852,6 +854,7 @@ module sb_bench (
     n_dispatch = 0;
     n_issue = 0;
     n_reissue = 0;
+    n_twiddle = 0;
     n_retire = 0;
     n_commit = 0;
     n_faults = 0;
@@ -1065,7 +1068,8 @@ module sb_bench (
       end else if (status == `LMF_ST_CLEAN) begin
         s_expect[seq]  = 1;
         n_clean_expect = n_clean_expect + 1;
-      end else if ((status == `LMF_ST_RESIDUE) && (s_residues[seq] == 0)) begin
+      end else if (((status == `LMF_ST_RESIDUE) || (status == `LMF_ST_TWIDDLE))
+                   && (s_residues[seq] == 0)) begin
         s_residues[seq] = 1;
         s_reissue_due[seq] = 1;
       end else begin
@@ -1469,8 +1473,13 @@ module sb_bench (
             n_status = s_force[n_seq][s_launches[n_seq]-1];
             if (n_status < 0) begin
               n_k = $urandom % 1000;
-              if (n_k < rate_residue) n_status = `LMF_ST_RESIDUE;
-              else if (n_k < rate_residue + rate_fault) begin
+              if (n_k < rate_residue) begin
+                n_status = `LMF_ST_RESIDUE;
+                if ((n_port == 1) && ($urandom % 2)) begin
+                  n_status  = `LMF_ST_TWIDDLE;
+                  n_twiddle = n_twiddle + 1;
+                end
+              end else if (n_k < rate_residue + rate_fault) begin
                 case ($urandom % 3)
                   0: n_status = `LMF_ST_UNCORR;
                   1: n_status = `LMF_ST_BUSERR;

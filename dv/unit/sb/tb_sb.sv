@@ -77,6 +77,7 @@ module tb_sb;
     $display("jobs ended %0d, cycles with three issues %0d, most issues in a cycle %0d",
              u_bench.n_jend, u_bench.n_triple, u_bench.max_issue_cycle);
     $display("reservation answers held for late retires or releases %0d", u_bench.n_held_answers);
+    $display("twiddle failures on the NTT port %0d", u_bench.n_twiddle);
     if (u_bench.n_reissue == 0) u_bench.fail("no reissue exercised", -1);
     if (u_bench.n_kills == 0) u_bench.fail("no kill exercised", -1);
     if (u_bench.n_nofit == 0) u_bench.fail("no reservation wait exercised", -1);

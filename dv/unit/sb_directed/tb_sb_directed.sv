@@ -460,6 +460,58 @@ module tb_sb_directed;
     end
   endtask
 
+  // An uncorrectable twiddle word is retried once like a residue failure, and the status of the
+  // failing reissue picks the code.
+  task automatic twiddle_codes;
+    begin
+      setup("twiddle_codes");
+      u_bench.kill_delay = 40;
+      u_bench.add_begin(1, 16, job);
+      u_bench.add_op(1, `LMF_OP_LOAD, 0, 10, 1, 0, 0, 0, a);
+      u_bench.add_op(1, `LMF_OP_NTT_FWD, 0, 10, 2, 1, 0, 0, b);
+      u_bench.s_force[b][0] = `LMF_ST_TWIDDLE;
+      u_bench.s_force[b][1] = `LMF_ST_TWIDDLE;
+      u_bench.add_op(1, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, k);
+      u_bench.add_begin(2, 16, job);
+      u_bench.add_op(2, `LMF_OP_LOAD, 0, 10, 1, 0, 0, 0, a);
+      u_bench.add_op(2, `LMF_OP_NTT_FWD, 0, 10, 2, 1, 0, 0, c);
+      u_bench.s_force[c][0] = `LMF_ST_TWIDDLE;
+      u_bench.s_force[c][1] = `LMF_ST_CLEAN;
+      u_bench.add_op(2, `LMF_OP_STORE, 0, 10, 0, 2, 0, 0, d);
+      u_bench.add_op(2, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, k);
+      u_bench.add_begin(3, 16, job);
+      u_bench.add_op(3, `LMF_OP_LOAD, 0, 10, 1, 0, 0, 0, a);
+      u_bench.add_op(3, `LMF_OP_NTT_INV, 0, 10, 2, 1, 0, 0, e);
+      u_bench.s_force[e][0] = `LMF_ST_RESIDUE;
+      u_bench.s_force[e][1] = `LMF_ST_TWIDDLE;
+      u_bench.add_op(3, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, k);
+      u_bench.add_begin(4, 16, job);
+      u_bench.add_op(4, `LMF_OP_LOAD, 0, 10, 1, 0, 0, 0, a);
+      u_bench.add_op(4, `LMF_OP_NTT_FWD, 0, 10, 2, 1, 0, 0, f);
+      u_bench.s_force[f][0] = `LMF_ST_TWIDDLE;
+      u_bench.s_force[f][1] = `LMF_ST_RESIDUE;
+      u_bench.add_op(4, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, k);
+      go;
+      finish_test;
+      check(u_bench.c_last_code[1] == `LMF_FAULT_TWIDDLE, "second twiddle failure code");
+      check(u_bench.c_last_code[3] == `LMF_FAULT_TWIDDLE, "twiddle failure on the reissue code");
+      check(u_bench.c_last_code[4] == `LMF_FAULT_RESIDUE, "residue failure on the reissue code");
+      check(u_bench.c_flt_count[2] == 0, "fault after a clean reissue");
+      check(u_bench.s_commit[c] == 1, "clean reissue did not commit");
+      check(u_bench.s_issue_cycle[d] > u_bench.s_ret_cycle[c], "STORE read before the retry");
+      check(u_bench.s_reissue_cycle[b] > 0, "no reissue after a twiddle failure");
+      check(u_bench.s_reissue_cycle[c] > 0, "no reissue after a twiddle failure");
+      check(u_bench.s_reissue_cycle[e] > 0, "no reissue after a residue failure");
+      check(u_bench.s_reissue_cycle[f] > 0, "no reissue after a twiddle failure");
+      for (h = 1; h <= 4; h = h + 1) begin
+        if (h != 2) begin
+          check(u_bench.c_flt_count[h] == 1, "not exactly one fault report");
+          check(u_bench.c_kills[h] == 1, "context not killed");
+        end
+      end
+    end
+  endtask
+
   // A clean completion and a first residue failure that arrive in the cycle the kill starts.
   task automatic completion_meets_kill;
     begin
@@ -758,6 +810,7 @@ module tb_sb_directed;
     fence_order;
     binding_error;
     fault_codes;
+    twiddle_codes;
     completion_meets_kill;
     reissue_meets_kill;
     two_completions;
