@@ -35,14 +35,9 @@ class CkksContext(ckks_cases.Setup):
 
     def key_slots(self, secret_from):
         levels = len(self.primes) - 1
-        rows = ckks.switching_key(secret_from, self.secret, self.primes, self.roots, self.bench.rng)
-        slots = [np.zeros(self.degree, dtype=np.uint64)] * (2 * ckks.KEY_DIGIT_ROWS * levels)
-        for j, row in enumerate(rows):
-            for t, pair in enumerate(row):
-                for c in range(2):
-                    slots[2 * ckks.KEY_DIGIT_ROWS * j + 2 * t + c] = ntt_from_table(
-                        pair[c], self.primes[t], self.forward[t], self.lanes)
-        return self.bench.put_limbs(slots, key=True)
+        rows = ckks.switching_key(secret_from, self.secret, self.primes, self.roots, self.bench.rng,
+                                  levels, 1)
+        return ckks_cases.put_switching_key(self, rows)
 
 
 def campaign_case(outdir, seed, upsets, contexts=12):
@@ -129,7 +124,7 @@ def campaign_case(outdir, seed, upsets, contexts=12):
 
     galois = pow(5, 1 + seed % 3, 2 * degree)
     rotation_key = scheme.key_slots(ckks.automorph(scheme.secret, galois, degree))
-    start = scheme.constant_limbs(ckks.start_constants(primes))
+    table = scheme.constant_limbs(ckks.conversion_table(primes, len(primes) - 1))
     half, rows = ckks.rescale_key(primes)
     rescale = scheme.constant_limbs([value for row in rows for value in row])
 
@@ -139,8 +134,8 @@ def campaign_case(outdir, seed, upsets, contexts=12):
         out = bench.buffer(2 * count * limb, output=True)
         ctx.begin(number, scheme.params)
         scheme.load_pairs(ctx, 4, inputs, count)
-        ctx.add(cmd.rotate(4, 12, ckks_cases.SCRATCH, galois, rotation_key, limb, start, limb))
-        ctx.add(cmd.rescale(12, 12, ckks_cases.SCRATCH, len(primes), rescale, limb, half))
+        ctx.add(cmd.rotate(4, 12, ckks_cases.SCRATCH, galois, rotation_key, limb, table, limb, 1,
+                           count))
         scheme.store_pairs(ctx, 12, out, count)
         return ctx.end(), [(out, 2 * count * limb)]
 
