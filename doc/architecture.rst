@@ -213,6 +213,10 @@ point a lost poison bit is caught by the offset residue and the operation is rei
 operation completes with ``ST_UNCORR``, which ranks above ``ST_RESIDUE``, and its destination is
 never committed, so a poison bit lost there cannot make the result good either.
 
+A poison bit set by an upset on a good word after the last check of a unit reaches the scratchpad
+write port with a matching residue, and the write port fails it (see Writes under Banked
+scratchpad).
+
 Limits
 ~~~~~~
 
@@ -224,8 +228,9 @@ Limits
 - ``ADDR``, ``STRIDE``, the permutation exponents and the monomial and sample indices are not
   covered. This includes the exponent of an indirect monomial once it has passed its residue check
   and left the fetch.
-- An upset that sets the poison bit of a good word faults the context with ``ST_UNCORR`` instead
-  of a reissue.
+- An upset that sets the poison bit of a good word ahead of a unit's poison point still faults
+  the context with ``ST_UNCORR`` instead of a reissue. Every path after a unit's last check is
+  covered.
 
 Verification
 ~~~~~~~~~~~~
@@ -255,7 +260,9 @@ expects ``ST_RESIDUE`` and is then reissued with ``iss_retry`` and checked again
      - every twiddle word read carries the residue of its data; a bit flipped in the read register
        leaves a mismatching pair
    * - ``spm``
-     - every poisoned word read carries the residue of its data with bit 0 inverted
+     - every poisoned word read carries the residue of its data with bit 0 inverted; a poison bit
+       written on a matching residue raises ``spm_wr_err`` and is stored as poison, one written on
+       a residue one off or further off does not
    * - ``dma``
      - a store that meets a poisoned word whose poison bit was lost fails with ``ST_RESIDUE`` and
        issues no burst for the row
@@ -1369,15 +1376,24 @@ are. The permutation write port (``SPM_P_PERM_WR``) writes lane c at page
 ``perm_wr_lane_page[c]`` within the requested bank, and lanes may name the same page or different
 pages.
 
-Every enabled lane without poison has its carried residue rechecked against its data just before
-encoding. If any lane fails, ``spm_wr_err`` of the port is high for one cycle, ``SPM_WR_LATENCY``
-cycles after acceptance. The write is still done, and the operation must report ``ST_RESIDUE``.
-The check covers the unit's output registers, the wiring to the bank and the request register.
+Every enabled lane has its carried residue rechecked against its data just before encoding. A
+lane fails when its poison bit is clear and the residue does not match, or when its poison bit is
+set and the residue matches. If any lane fails, ``spm_wr_err`` of the port is high for one cycle,
+``SPM_WR_LATENCY`` cycles after acceptance. The write is still done, and the operation must report
+``ST_RESIDUE``. The check covers the unit's output registers, the wiring to the bank and the request
+register.
 
 An enabled lane with its poison bit set is stored as poison, that is the codeword of its data with
-all seven check bits inverted. It is never checked, so poison cannot raise ``spm_wr_err``. A later
-read of it returns the poison bit set, and so does a read after one more upset of the stored word.
-Only a new write of the word stores good data there.
+all seven check bits inverted, whether it fails the check or not. A later read of it returns the
+poison bit set, and so does a read after one more upset of the stored word. Only a new write of the
+word stores good data there.
+
+The second failing case catches an upset that sets the poison bit of a good word after the unit's
+last check (the MAU result queue, the NTT output assembly). Such a word still matches its residue,
+while a poisoned word read from the scratchpad does not. A unit that computes on a poisoned source
+forms a residue that matches its result, so real poison can fail the check too. That unit has
+recorded ``ST_UNCORR`` at its own poison point, which ranks above ``ST_RESIDUE``, so the context is
+faulted as before and the word is stored as poison.
 
 Init
 ~~~~

@@ -467,15 +467,16 @@ the accepting cycle.
    * - ``spm_wr_err``
      - spm to unit
      - 1
-     - pulse, a lane's data did not match its carried residue, so the write was done but the operation
-       must report ``ST_RESIDUE``
+     - pulse, a lane without poison did not match its carried residue, or a lane with poison did, so
+       the write was done but the operation must report ``ST_RESIDUE``
 
 The permutation unit's write port also has ``perm_wr_lane_page`` (``LANES`` x ``PAGE_W``), one page per
 lane within the requested bank, used instead of ``spm_req_page`` for that port.
 
 A word written with its poison bit set is stored as poison (the codeword with all seven check bits
-inverted). A word read as poison comes back with its poison bit set, and every unit passes poison from a
-source lane to the result lane it feeds.
+inverted), also when it raises ``spm_wr_err``. A unit that writes a poisoned result reports
+``ST_UNCORR``, which ranks above that failure. A word read as poison comes back with its poison bit
+set, and every unit passes poison from a source lane to the result lane it feeds.
 
 Other scratchpad signals
 

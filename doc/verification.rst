@@ -187,7 +187,9 @@ decimal.
    * - ``poison read|load CTX OP DST``, ``poison_check``
      - sets the poison bit of lane 3 in the first ``MAU_RD0`` read response after a MAU operation
        issues (``read``), or in the first row that the data DMA writes after a LOAD issues (``load``),
-       so that the word is stored as poison
+       so that the word is stored as poison. With ``load`` bit 0 of the lane's residue is inverted
+       as well, as on any poisoned word, because the write port fails a poison bit on a matching
+       residue.
    * - ``drain REC_LO REC_HI``, ``drain_range LO HI``, ``drain_open MIN``, ``drain_check``
      - tracks the bursts of a faulted context by address and ID: none may be open when its record
        is written, and none may start after it

@@ -87,7 +87,12 @@ module lmf_spm_slice #(
 
   assign lane_write  = request_valid_reg & request_write_reg & request_wen_reg;
   assign lane_poison = request_data_reg[POISON_BIT];
-  assign checked_bad = residue_mismatch & ~lane_poison;
+
+  // A poison bit on a word whose residue matches can be an upset after the unit's last check, so
+  // it fails like a mismatch and the operation is reissued. A unit that writes real poison has
+  // already recorded ST_UNCORR, which ranks above the failure. A poisoned word with a mismatching
+  // residue is stored as poison and never fails.
+  assign checked_bad = residue_mismatch ^ lane_poison;
   assign wr_mismatch = lane_write & ~request_patrol_reg & checked_bad;
 
   // A scrubber write-back of a word that a port wrote after the patrol read would bring back old

@@ -504,6 +504,7 @@ module lmf_top_harness #(
   localparam int ROW_W = LANES * `LMF_LANE_W;
   localparam int POISON_BIT = `LMF_SPM_P_MAU_RD0 * ROW_W + POISON_LANE * `LMF_LANE_W + 39;
   localparam int STORED_POISON_BIT = `LMF_SPM_P_DMA_WR * ROW_W + POISON_LANE * `LMF_LANE_W + 39;
+  localparam int STORED_RESIDUE_BIT = `LMF_SPM_P_DMA_WR * ROW_W + POISON_LANE * `LMF_LANE_W + 32;
   localparam int FLIP_LANE = 2;
   localparam int FLIP_DATA_BIT = 5;
   localparam int MAU_FLIP_BIT = `LMF_SPM_P_MAU_WR * ROW_W + FLIP_LANE * `LMF_LANE_W + FLIP_DATA_BIT;
@@ -530,6 +531,7 @@ module lmf_top_harness #(
   int scrub_hits = 0;
   bit poison_held = 0;
   bit poison_stored = 0;
+  bit poison_residue;
   int poison_ctx;
   int poison_op;
   int poison_dst;
@@ -564,6 +566,7 @@ module lmf_top_harness #(
     if (poison_held) begin
       release dut.spm_rsp_rdata[POISON_BIT];
       release dut.spm_req_wdata[STORED_POISON_BIT];
+      release dut.spm_req_wdata[STORED_RESIDUE_BIT];
       poison_held = 0;
     end
     if (flip_held) begin
@@ -643,7 +646,11 @@ module lmf_top_harness #(
         $display("inject: poison armed for tag %0d at cycle %0d", dut.dma_iss_tag, cycle);
       end else if (poison_bound && dut.spm_req_valid[`LMF_SPM_P_DMA_WR] &&
                    dut.spm_req_ready[`LMF_SPM_P_DMA_WR]) begin
+        // The residue goes one off with the poison bit, as on a poisoned word that a unit writes.
+        // A poison bit alone on a matching residue is an upset, which the write port fails.
+        poison_residue = !dut.spm_req_wdata[STORED_RESIDUE_BIT];
         force dut.spm_req_wdata[STORED_POISON_BIT] = 1'b1;
+        force dut.spm_req_wdata[STORED_RESIDUE_BIT] = poison_residue;
         poison_page  = int'(dut.spm_req_page[`LMF_SPM_P_DMA_WR*`LMF_PAGE_W+:`LMF_PAGE_W]);
         poison_held  = 1;
         poison_armed = 0;

@@ -260,8 +260,9 @@ module mau_bench #(
           mem_data[index] = wr_wdata[lane*`LMF_LANE_W+:32];
           mem_poison[index] = wr_wdata[lane*`LMF_LANE_W+`LMF_LANE_W-1];
           mem_lost[index] = 1'b0;
-          if (!wr_wdata[lane*`LMF_LANE_W+`LMF_LANE_W-1]
-              && wr_wdata[lane*`LMF_LANE_W+32+:7] != 7'(wr_wdata[lane*`LMF_LANE_W+:32] % 127)) begin
+          // A poison bit on a matching residue fails as well.
+          if (wr_wdata[lane*`LMF_LANE_W+`LMF_LANE_W-1]
+              == (wr_wdata[lane*`LMF_LANE_W+32+:7] == 7'(wr_wdata[lane*`LMF_LANE_W+:32] % 127))) begin
             mismatch = 1'b1;
           end
         end

@@ -125,6 +125,7 @@ module tb_spm #(
   integer writes_seen = 0;
   integer wr_err_seen = 0;
   integer poison_reads = 0;
+  integer poison_upsets_written = 0;  // poison bit on a word whose residue matches
   integer corrected_events = 0;
   integer scrub_errors_seen = 0;
   integer max_wait = 0;
@@ -508,7 +509,10 @@ module tb_spm #(
                 word = req_wdata[(port*LANES+lane)*LANE_W+:LANE_W];
                 if (port == PERM) page = lane_page[lane*PAGE_W+:PAGE_W] % PAGES;
                 model[word_index(bank, page, lane)] = {word[LANE_W-1], word[31:0]};
-                if (!word[LANE_W-1] && word[38:32] !== residue_of(word[31:0])) error_flag = 1'b1;
+                if (word[LANE_W-1] == (word[38:32] === residue_of(word[31:0]))) begin
+                  error_flag = 1'b1;
+                  if (word[LANE_W-1]) poison_upsets_written = poison_upsets_written + 1;
+                end
               end
             end
             if (port == PERM && lane_page[PAGE_W+:PAGE_W] != lane_page[0+:PAGE_W])
@@ -786,6 +790,22 @@ module tb_spm #(
     end
     wait_cycles_n(RD_LATENCY + 2);
 
+    // poison on a matching residue, one off and far off
+    for (step = 0; step < 3; step = step + 1) begin
+      bank = step % BANKS;
+      page = (7 + step) % PAGES;
+      fill_row(`LMF_SPM_P_MAU_WR, bank, page, 32'h3c3c0000 + step);
+      lane = (step * 5) % LANES;
+      perm_word = 32'h3c3c0000 + step + lane * 32'h01010101;
+      req_wdata[(`LMF_SPM_P_MAU_WR*LANES+lane)*LANE_W+32+:8] = {
+        1'b1, residue_of(perm_word) ^ ((step == 0) ? 7'd0 : (step == 1) ? 7'd1 : 7'd24)
+      };
+      issue(`LMF_SPM_P_MAU_WR, bank, page);
+      wait_cycles_n(WR_LATENCY + 1);
+      issue(`LMF_SPM_P_DMA_RD, bank, page);
+      wait_cycles_n(RD_LATENCY + 2);
+    end
+
     // scrubber write-back against racing port writes
     for (step = 1; step <= 6; step = step + 1) scrub_race(step, 0, 0);
     scrub_race(2, 3, 0);
@@ -810,6 +830,7 @@ module tb_spm #(
     // COVERAGE
     if (wr_err_seen == 0) fail("no write check failure seen", 0, 0);
     if (poison_reads == 0) fail("no poisoned read seen", 0, 0);
+    if (poison_upsets_written == 0) fail("no poison bit on a matching residue written", 0, 0);
     if (corrected_events == 0) fail("no corrected event seen", 0, 0);
     if (scrub_errors_seen == 0) fail("no scrubber report seen", 0, 0);
     if (races_cancelled < 5) fail("too few scrubber races", 0, 0);
@@ -819,6 +840,7 @@ module tb_spm #(
 
     $display("reads %0d, writes %0d, write check failures %0d, poisoned lanes read %0d",
              reads_checked, writes_seen, wr_err_seen, poison_reads);
+    $display("poison bits on matching residues written %0d", poison_upsets_written);
     $display("upsets %0d single %0d double, corrected events %0d, scrubber reports %0d",
              singles_injected, doubles_injected, corrected_events, scrub_errors_seen);
     $display("scrub reads %0d, write-backs %0d, races %0d, longest port wait %0d, resets %0d",
