@@ -213,9 +213,16 @@ point a lost poison bit is caught by the offset residue and the operation is rei
 operation completes with ``ST_UNCORR``, which ranks above ``ST_RESIDUE``, and its destination is
 never committed, so a poison bit lost there cannot make the result good either.
 
-A poison bit set by an upset on a good word after the last check of a unit reaches the scratchpad
-write port with a matching residue, and the write port fails it (see Writes under Banked
-scratchpad).
+A poison bit set by an upset on a good word is reissued where it can be told apart:
+
+- After the last check of a unit it reaches the scratchpad write port with a matching residue, and
+  the write port fails it (see Writes under Banked scratchpad).
+- In the MAU lane the poison bit rides in the meta fields of the multiplier and the adder, whose
+  parity fails on the upset. Because a poisoned operand also fails the multiplier's operand check,
+  that failure alone cannot tell the two apart. The lane therefore keeps a second copy of the bit in
+  its own delay chain of ``MUL_LATENCY`` + 1 registers. The lane reports an uncorrectable word only
+  when both copies are set, fails with ``ST_RESIDUE`` when they differ, and sends the word out
+  poisoned when either is set.
 
 Limits
 ~~~~~~
@@ -228,9 +235,9 @@ Limits
 - ``ADDR``, ``STRIDE``, the permutation exponents and the monomial and sample indices are not
   covered. This includes the exponent of an indirect monomial once it has passed its residue check
   and left the fetch.
-- An upset that sets the poison bit of a good word ahead of a unit's poison point still faults
-  the context with ``ST_UNCORR`` instead of a reissue. Every path after a unit's last check is
-  covered.
+- An upset that sets the poison bit of a good word ahead of a unit's poison point in the NTT unit,
+  the scaling lanes or the permutation unit still faults the context with ``ST_UNCORR`` instead of
+  a reissue. The MAU lane and every path after a unit's last check are covered.
 
 Verification
 ~~~~~~~~~~~~
@@ -248,7 +255,8 @@ expects ``ST_RESIDUE`` and is then reissued with ``iss_retry`` and checked again
    * - ``mau``
      - Q and CNST of the micro-operation, the slot's q, CNST and both carried residues, on ADD, MUL,
        SMUL and SADD at several bit positions; a poisoned source word whose poison bit is lost at the
-       read port (``ST_RESIDUE``), then read poisoned on the reissue (``ST_UNCORR``, result poisoned)
+       read port (``ST_RESIDUE``), then read poisoned on the reissue (``ST_UNCORR``, result poisoned);
+       the poison bit of the adder's meta register set in one lane (``ST_RESIDUE``, then clean)
    * - ``ntt``
      - Q and CNST of the micro-operation, the slot's q, N^-1 and both carried residues, forward for
        q and inverse for N^-1; one twiddle word flipped after the streamer's decoder in two beats

@@ -26,13 +26,15 @@ module lmf_mau_lane (
 
     output wire                   out_valid,
     output wire [`LMF_LANE_W-1:0] out_word,
-    output wire                   out_err
+    output wire                   out_err,
+    output wire                   out_poison  // both poison copies set, the word is uncorrectable
 );
 
   localparam WORD_W = `LMF_WORD_W;
   localparam RES_W = `LMF_RES_W;
   localparam LANE_W = `LMF_LANE_W;
   localparam META_W = 1 + RES_W + WORD_W;  // poison, then the addend and its residue
+  localparam LATENCY = `LMF_MUL_LATENCY + 1;
 
   // MULTIPLIER OPERAND B, the b operand for any other code
   localparam [1:0] MUL_CNST = 2'd1;
@@ -62,6 +64,9 @@ module lmf_mau_lane (
   wire [WORD_W-1:0] sum;
   wire [ RES_W-1:0] sum_res;
   wire              add_err;
+  reg  [ LATENCY:1] poison_reg;
+  wire              poison_carried;
+  wire              poison_split;
 
   // OPERAND SELECT
   assign mul_a = in_swap ? in_b[WORD_W-1:0] : in_a[WORD_W-1:0];
@@ -159,7 +164,19 @@ module lmf_mau_lane (
       .out_err       (add_err)
   );
 
-  assign out_word = {add_meta_out[1], sum_res, sum};
-  assign out_err  = add_err || (out_valid && add_meta_out[0]);
+  // POISON COPY
+  // The poison bit also runs beside the arithmetic in its own chain. An upset that sets the copy in
+  // a meta register then fails the lane and is reissued, instead of faulting the context as an
+  // uncorrectable word. The word still leaves poisoned if either copy is set.
+  always @(posedge clk) begin
+    poison_reg <= {poison_reg[LATENCY-1:1], poison};
+  end
+
+  assign poison_carried = add_meta_out[1];
+  assign poison_split = poison_carried ^ poison_reg[LATENCY];
+
+  assign out_word = {poison_carried | poison_reg[LATENCY], sum_res, sum};
+  assign out_err = add_err || (out_valid && (add_meta_out[0] || poison_split));
+  assign out_poison = out_valid && poison_carried && poison_reg[LATENCY];
 
 endmodule

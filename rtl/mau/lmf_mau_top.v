@@ -545,10 +545,10 @@ module lmf_mau_top #(
           .add_q(add_q),
           .out_valid(lane_valid[lane]),
           .out_word(lane_words[lane*LANE_W+:LANE_W]),
-          .out_err(lane_err[lane])
+          .out_err(lane_err[lane]),
+          .out_poison(lane_poison[lane])
       );
 
-      assign lane_poison[lane] = lane_words[lane*LANE_W+LANE_W-1];
     end
   endgenerate
 
