@@ -71,10 +71,11 @@ covering test has not landed, the row says so.
      - Every word carries its residue from the SECDED decoder to the SECDED encoder, and the write port
        rechecks it.
      - Scratchpad write-port check test (``dv/unit/spm``). Top-level upset campaign
-       (``top_upset_campaign_1`` to ``top_upset_campaign_4``): of 173 upsets on the MAU result delay
-       line, the permutation network and rotator and the NTT output assembly, 167 were caught and
-       retried. Two upsets of the poison bit in the delay line ended in context faults and four
-       upsets of the network fired no check, so runs 2 and 4 are known failing.
+       (``top_upset_campaign_1`` to ``top_upset_campaign_4``): of 178 upsets on the MAU result delay
+       line, the permutation network and rotator and the NTT output assembly, 175 were caught and
+       retried, including every upset of the poison bit in the delay line, which the write port now
+       fails on a matching residue. The other three flipped tag bits of the network that the stream
+       never reads.
    * - 8
      - Context 0 holds 1,900 pages and faults while 15 contexts release pages. A one-page-per-cycle free
        list takes about 7,500 cycles.

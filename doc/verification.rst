@@ -1302,9 +1302,9 @@ instantiates from ``lmf_top_campaign.svh``.
 
 Each run has 12 contexts, each running two or three jobs of one kind, rung in a random order with
 random latency and backpressure on both masters: TFHE external products and CMUX at N = 1,024
-(l = 2), raw chains of ``NTT_FWD``, ``MUL``, ``NTT_INV``, ``ADD`` and ``SUB``, and CKKS ``ROTATE``
-with key switching and a ``RESCALE`` by the special prime, and ``RESCALE`` of a three-prime
-ciphertext. The stream seed is 80 plus the run number and the injector seed is the run number
+(l = 2), raw chains of ``NTT_FWD``, ``MUL``, ``NTT_INV``, ``ADD`` and ``SUB``, CKKS ``ROTATE``
+of a two-prime ciphertext with key switching by one-prime digits and one special prime, and
+``RESCALE`` of a three-prime ciphertext. The stream seed is 80 plus the run number and the injector seed is the run number
 (``+upset_seed``), so every run is repeatable.
 
 The injector is built only into the 16-lane, 2,048-page harness, and it does nothing until the script
@@ -1431,15 +1431,15 @@ and retried, or when fewer than 500 upsets were placed before the stream ended.
 Results
 ^^^^^^^
 
-We ran the four tests with ``dv/scripts/run_all.sh build/mine dv/top/top_mixed_stream
-dv/top/top_upset_campaign_1 dv/top/top_upset_campaign_2 dv/top/top_upset_campaign_3
-dv/top/top_upset_campaign_4`` under ``taskset -c 2-7``, and then ran the four campaign tests again
-through ``dv/scripts/run_test.sh`` on the same build after setting the scratchpad and MAU gaps in
-their ``args`` files (``+upset_gap_spm=500 +upset_gap_mau=25``). The figures below are from that
-second run. The first run, with the built-in gaps, placed only 356 to 483 upsets per run before the
-stream ended. ``top_mixed_stream`` passed on the same build. A last ``run_all.sh`` of the same five
-tests on the committed files gave the same outcome for every upset, with runs 2 and 4 reported as
-known failing.
+We ran ``taskset -c 2-7 dv/scripts/run_all.sh build/r2 dv/top/top_upset_campaign_1
+dv/top/top_upset_campaign_2 dv/top/top_upset_campaign_3 dv/top/top_upset_campaign_4
+dv/top/top_mixed_stream`` on the committed RTL, and the figures below are from that run. The
+command also named four tests of other sizes, which we stopped before their builds finished, so the
+runner printed no summary and the results were read from each test's ``run.log``. The CPU time is
+Verilator's own figure for each simulation, on a host loaded by other builds. ``top_mixed_stream``
+passed on the same build. ``top_contain_uncorr``, ``top_contain_uncorr_stored``,
+``top_contain_poison_refill`` and ``top_ext_product_1024`` passed on a build of the RTL before the
+permutation tag parity.
 
 .. list-table:: Upsets by site and class, four runs of 500
    :header-rows: 1
@@ -1453,53 +1453,53 @@ known failing.
      - silent
      - total
    * - scratchpad read data
-     - 1,103
+     - 1,097
      - 0
      - 0
      - 0
      - 0
      - 0
-     - 1,103
+     - 1,097
    * - MAU multiplier
      - 0
-     - 448
+     - 453
      - 0
      - 0
      - 3
      - 0
-     - 451
+     - 456
    * - MAU adder
      - 0
-     - 138
-     - 1
-     - 1
+     - 144
      - 0
      - 0
-     - 140
+     - 0
+     - 0
+     - 144
    * - MAU result delay line
      - 0
-     - 124
-     - 2
+     - 132
      - 0
      - 0
      - 0
-     - 126
+     - 0
+     - 132
    * - NTT butterfly
      - 0
-     - 25
-     - 2
+     - 26
      - 0
-     - 2
      - 0
-     - 29
+     - 4
+     - 0
+     - 30
    * - NTT twiddle multiplier
      - 0
+     - 14
+     - 0
+     - 2
+     - 0
+     - 0
      - 16
-     - 0
-     - 3
-     - 0
-     - 0
-     - 19
    * - NTT row twiddle multiplier
      - 0
      - 2
@@ -1518,36 +1518,36 @@ known failing.
      - 10
    * - permutation network
      - 0
-     - 10
-     - 1
+     - 11
+     - 0
      - 0
      - 3
      - 0
      - 14
    * - permutation rotator
      - 0
-     - 23
+     - 22
      - 0
      - 0
      - 0
      - 0
-     - 23
+     - 22
    * - scaling lane
      - 0
-     - 84
+     - 77
      - 0
      - 0
      - 0
      - 0
-     - 84
+     - 77
    * - total
-     - 1,103
-     - 880
-     - 6
-     - 4
-     - 8
+     - 1,097
+     - 891
      - 0
-     - 2,001
+     - 2
+     - 10
+     - 0
+     - 2,000
 
 .. list-table:: Verdict per run
    :header-rows: 1
@@ -1560,57 +1560,56 @@ known failing.
      - result
    * - ``top_upset_campaign_1``
      - 500
-     - 218 of 220 (99.1 %)
-     - 196,685
-     - 64 s
-     - pass
+     - 223 of 226 (98.7 %)
+     - 215,631
+     - 89 s
+     - fail, known failing
    * - ``top_upset_campaign_2``
      - 500
-     - 219 of 223 (98.2 %)
-     - 184,777
-     - 64 s
-     - fail, known failing
+     - 224 of 226 (99.1 %)
+     - 213,444
+     - 91 s
+     - pass
    * - ``top_upset_campaign_3``
-     - 501
-     - 225 of 227 (99.1 %)
-     - 183,277
-     - 60 s
+     - 500
+     - 222 of 224 (99.1 %)
+     - 202,512
+     - 88 s
      - pass
    * - ``top_upset_campaign_4``
      - 500
-     - 218 of 224 (97.3 %)
-     - 195,825
-     - 66 s
+     - 222 of 225 (98.7 %)
+     - 218,571
+     - 93 s
      - fail, known failing
 
-Every one of the 1,103 scratchpad upsets was corrected, and no upset was silent: every record was
-OK or carried ``LMF_FAULT_UNCORR``, and every result after an OK record equals the model. Over the
-four runs 880 of 894 live lane upsets (98.4 %) were caught and retried, short of the 99 % target.
-The CPU time is Verilator's own figure for each simulation. The four runs took 254 s of CPU
-together, and 306 s in the last run (72 to 79 s each) on the same loaded host, so the campaign adds
-about five minutes to ``make test`` beside the build. The injector is not elaborated in the other builds. We did not measure how much it adds
-to the build of the 16-lane, 2,048-page harness, which took 586 s of wall time on a loaded host.
+Over the four runs 891 of 901 live lane upsets (98.9 %) were caught and retried, short of the 99 %
+target, and runs 1 and 4 fail it. Every scratchpad upset was corrected, no upset was silent and no
+context faulted. Every upset that was not retried left the results equal to the model, and each is
+one of the three kinds below. All three are true masking, since the flipped bit cannot change the
+word that the unit writes.
 
-The upsets that were not retried fall into these groups. The point numbers are those of the include
-files in ``dv/upset``.
+- The middle-stage modulus register ``g_middle.q_mid_reg`` of the NTT butterflies' adders and
+  subtractors feeds only the range check. The sum and its correction use the modulus at the input,
+  so a flipped bit can only raise the bound for one word (bit 31 is above every q) or lower it,
+  which at worst gives a false failure and a retry.
+- In the MAU multiplier, bit k of ``qinv_reg`` changes m = T * qinv mod 2^32 by T * 2^k mod 2^32,
+  which is zero when the low 32 - k bits of T are zero (T even for bit 31, T a multiple of 64 for
+  bit 26, and any zero operand). m is then unchanged, and so is the product. For any other T the
+  low-half check fails.
+- The tag bits of the permutation network's ``lanes_reg`` (sign, page index and parity) are read
+  only by ``AUTO_COEF``, which the stream does not run. Other operations carry them as zeros. An
+  ``AUTO_COEF`` tag upset fails the tag parity (the ``perm`` unit test).
 
-- Two upsets of the poison bit (bit 39) of a word in the MAU result delay line, after the last
-  arithmetic check, ended with ``LMF_FAULT_UNCORR`` for contexts in flight (8 and 11 in the second
-  run, upsets 67 and 381) instead of a write-port residue failure and a retry. The same happened
-  to four such upsets in the first run with the built-in gaps.
-- One upset of point 42 of the MAU adder (the second bit of its meta register) was followed by an
-  ``LMF_FAULT_UNCORR`` fault of the context in flight (the fourth run, upset 437).
-- Upsets of the middle-stage modulus register ``g_middle.q_mid_reg`` of the NTT butterflies' adders
-  and subtractors (bits 5, 8, 21 and 31), of bits 26 and 31 of ``qinv_reg`` in the MAU multiplier
-  and of four bits of the permutation network's ``lanes_reg`` fired no check. Some of them passed with no effect, which the arithmetic
-  allows when the correction or the reduction does not use the flipped bit, and some were counted
-  as contained because a context that they could reach faulted for another upset.
+These upsets count as live lane upsets, so a run can fall short of the 99 % target on masking alone.
 
-The classification has two limits. An upset that no check catches is matched to a context fault only
-by the contexts that had micro-operations in flight in its unit, so a fault caused by one upset is
-also charged to any other undetected upset of the same context, which is why some upsets above are
-counted as contained. The twiddle multipliers above the first three eighths are used only in radix-2
-and scaling passes, which a stream at N = 1,024 does not run, so upsets drawn there are mostly idle.
+The classification has three limits. An upset that no check catches is matched to a context fault
+only by the contexts that had micro-operations in flight in its unit, so a fault caused by one upset
+is also charged to any other undetected upset of the same context. The twiddle multipliers above the
+first three eighths are used only in radix-2 and scaling passes, which a stream at N = 1,024 does
+not run, so upsets drawn there are mostly idle. The injector draws permutation network points below
+16 x 45 (from ``LMF_TAG_W``, not the permutation tag width), so the last lanes of ``lanes_reg`` are
+never drawn.
 
 Test runs
 ---------
