@@ -307,8 +307,9 @@ machine was too loaded for it to finish in time.
      - none
 
 These figures come from Verilator, run with
-``taskset -c 2-7 dv/scripts/run_all.sh build/mine dv/top/top_mul_rate``. Icarus has not been run on
-them since the change below.
+``taskset -c 2-7 dv/scripts/run_all.sh build/mine dv/top/top_mul_rate``. Icarus gave the same two
+figures through ``taskset -c 2-7 dv/scripts/run_test.sh dv/top/top_mul_rate icarus build/mine``,
+which runs it although its ``sims`` file names Verilator only.
 
 Before that change the proxy measured 325.25 cycles per product, the same in Verilator and Icarus.
 The first product streamed its 256 rows without a gap, but from the second product on the MAU's
