@@ -4,8 +4,9 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it and who got only
 the requirements and the plan. Each finding below is a concrete failing case worked through the plan. The
 table keeps the case, its severity, the fix now in the design (or the reason for none) and the test or run
-that covers it. A later reading of the plan and the requirements added the rows marked R2. Where the
-covering test has not landed, the row says so.
+that covers it. A later reading of the plan and the requirements added the rows marked R2. The rows
+marked R3 came from a reading of the landed block and from its top-level tests and fault campaign, not
+from an independent review. Where the covering test has not landed or fails, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -162,3 +163,50 @@ covering test has not landed, the row says so.
      - Protocol models (``make model``) and the scoreboard's quota counterexample tests
        (``dv/unit/sb_directed``). The refusal is final only when the memory manager has nothing of the
        context still in flight (``rsv_rsp_final``).
+   * - R3-1
+     - The first doorbell after reset finds ``INIT_DONE`` set, but admission waits about 4,000 cycles for
+       the memory manager to clear its 4,096-entry handle table one entry per cycle and to fill its
+       version free list.
+     - medium
+     - The handle table is one bank of 256 entries per context, and all banks clear together. Version
+       numbers not yet used since reset come from a counter ahead of the free list.
+     - ``top_first_read`` (first limb read within 300 cycles of the doorbell, after reset and after a
+       reset in mid-traffic), in Verilator and Icarus.
+   * - R3-2
+     - Eight back-to-back products on resident limbs take 325 cycles each against 284. The write stream
+       claims its bank after the two reads, starts each product late and loses its bank once per page.
+     - medium
+     - The arithmetic unit's write stream claims its bank ahead of the reads, whose buffers absorb a
+       slipped row.
+     - ``top_mul_rate`` (16-lane proxy of the 256-lane target) and the back-to-back case of
+       ``dv/unit/mau``. The 256-lane ``top_target_mul`` has not run since.
+   * - R3-3
+     - An upset sets the poison bit of a good word in the product's delay line. The write port skips its
+       residue check for poisoned words, so the word is stored as poison and the context later faults
+       with ``UNCORR`` instead of retrying.
+     - high
+     - The write port fails a poisoned word whose residue matches its data, because a word poisoned by
+       the decoder carries a residue one off its data. A second poison copy in the arithmetic lane tells
+       an upset of the lane's own poison bit apart.
+     - Directed cases in ``dv/unit/spm`` and ``dv/unit/mau``, and ``top_upset_campaign_2``.
+   * - R3-4
+     - The reissue of a transform reads an uncorrectable twiddle word again. The NTT unit reports it as a
+       residue failure, so both bound contexts fault with ``RESIDUE`` instead of ``TWIDDLE``.
+     - low
+     - A completion status of its own (``ST_TWIDDLE``), retried once like a residue failure.
+     - ``top_contain_twiddle_uncorr_twice``, ``top_contain_twiddle_uncorr`` and the ``twiddle_codes``
+       case of ``dv/unit/sb_directed``.
+   * - R3-5
+     - The sign and page tags of ``AUTO_COEF`` words cross the lane network and rotator with no check, so
+       one upset negates or misplaces a coefficient.
+     - medium
+     - The tags carry even parity, checked where they enter the subtractor.
+     - Directed case of ``dv/unit/perm``.
+   * - R3-6
+     - A faulted context holds 1,900 of 2,048 pages while the other fifteen contexts run. Their retire
+       rate must not drop by more than 1 % across the release.
+     - medium
+     - None needed so far. At 16 lanes a limb of 1,024 words takes 16 pages, so only three of the others'
+       jobs fit beside the faulted context and the comparison also measures the jobs admitted into the
+       freed pages.
+     - ``top_contain_release_busy`` fails its rate check (19.2 % drop) and is a known issue.

@@ -531,7 +531,6 @@ module lmf_top_harness #(
   int scrub_hits = 0;
   bit poison_held = 0;
   bit poison_stored = 0;
-  bit poison_residue;
   int poison_ctx;
   int poison_op;
   int poison_dst;
@@ -648,9 +647,10 @@ module lmf_top_harness #(
                    dut.spm_req_ready[`LMF_SPM_P_DMA_WR]) begin
         // The residue goes one off with the poison bit, as on a poisoned word that a unit writes.
         // A poison bit alone on a matching residue is an upset, which the write port fails.
-        poison_residue = !dut.spm_req_wdata[STORED_RESIDUE_BIT];
+        // Icarus forces a bit select only to a constant.
         force dut.spm_req_wdata[STORED_POISON_BIT] = 1'b1;
-        force dut.spm_req_wdata[STORED_RESIDUE_BIT] = poison_residue;
+        if (dut.spm_req_wdata[STORED_RESIDUE_BIT]) force dut.spm_req_wdata[STORED_RESIDUE_BIT] = 1'b0;
+        else force dut.spm_req_wdata[STORED_RESIDUE_BIT] = 1'b1;
         poison_page  = int'(dut.spm_req_page[`LMF_SPM_P_DMA_WR*`LMF_PAGE_W+:`LMF_PAGE_W]);
         poison_held  = 1;
         poison_armed = 0;

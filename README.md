@@ -49,11 +49,10 @@ contained to the context that owns it.
 
   | scheme | commands | top-level tests |
   | --- | --- | --- |
-  | TFHE | `EXT_PRODUCT`, `CMUX`, `SAMPLE_EXTRACT` | `top_ext_product_*`, `top_cmux_*`, `top_sample_extract_*` (N = 1,024 and 2,048) |
-  | CKKS | `RESCALE`, `MOD_LOWER` (level drop), `MOD_RAISE`, `KEYSWITCH` (hybrid RNS, one prime per digit, special prime P), `CMULT` with relinearization, `ROTATE` | `top_rescale_*`, `top_mod_lower_*`, `top_mod_raise_*`, `top_keyswitch_*`, `top_cmult_*`, `top_rotate_*` (N = 1,024 and 4,096) |
+  | TFHE | `EXT_PRODUCT`, `CMUX`, `SAMPLE_EXTRACT`, `BLIND_ROTATE`, `LWE_KEYSWITCH`, `PACK` (LWE-to-RLWE packing) | `top_ext_product_*`, `top_cmux_*`, `top_sample_extract_*`, `top_blind_rotate_*`, `top_lwe_keyswitch_*`, `top_pack_*` (N = 1,024 and 2,048), and a programmable bootstrap of one sample at N = 1,024 (`top_bootstrap_1024`) |
+  | CKKS | `RESCALE`, `MOD_LOWER` (level drop), `MOD_RAISE`, `KEYSWITCH` (hybrid RNS with digits of 1 to 3 primes and as many special primes, ending over Q), `CMULT` with relinearization, `ROTATE` | `top_rescale_*`, `top_mod_lower_*`, `top_mod_raise_*`, `top_keyswitch_*` (N = 1,024 to 4,096, dnum 1 to 3), `top_cmult_*`, `top_rotate_*`, and a chained multiply, rescale and rotate followed by a job of another degree (`top_ckks_chain_2048`) |
   | BFV | modulus switching with rounding (`MOD_LOWER`, sequence 14) | `top_bfv_mod_switch_*` |
 
-  `KEYSWITCH`, `CMULT` and `ROTATE` end before the division by P, which software issues as a `RESCALE`.
 - A 32-entry scoreboard that binds operands at dispatch, issues up to three micro-operations per cycle and
   reissues a micro-operation once after a residue failure, with its sources still held.
 - A memory manager with versions, page-list blocks, eight interleaved free FIFOs, reference counts and
@@ -61,14 +60,17 @@ contained to the context that owns it.
 - A banked scratchpad of LANES x 4 single-port banks with SECDED, poison, a write-port residue recheck, a
   patrol scrubber and zeroing after reset.
 - Execution units: modular arithmetic (add, subtract, negate, Montgomery multiply, scalar multiply,
-  multiply-accumulate, base conversion), NTT (constant-geometry radix-4 and radix-2 passes, forward and
-  inverse), permutation (automorphisms in both forms, monomial multiplication, sample extraction),
+  multiply-accumulate, base conversion, multiply-accumulate by one scratchpad word broadcast to every
+  lane), NTT (constant-geometry radix-4 and radix-2 passes, forward and inverse), permutation
+  (automorphisms in both forms, monomial multiplication by an immediate exponent or by one read from
+  the scratchpad, sample extraction),
   scaling and decomposition (rounded division, quotient and remainder, signed gadget decomposition), data
   DMA, and the key and twiddle streamer with tagged twiddle slots released per context.
 - Residues modulo 127 on every word from SECDED decoder to SECDED encoder, and also on the per-operation
   constants (q, the Montgomery and Barrett constants, scalar and immediate operands, twiddle words) from
   the decoder of the RAM that holds them to the unit that applies them. A poisoned word leaves the
-  scratchpad with a residue one off its data, so a lost poison bit fails the next check.
+  scratchpad with a residue one off its data, so a lost poison bit fails the next check, and a poison
+  bit raised on a good word fails the write-port check and is retried.
 - A reliability unit with the context-kill sequencer, per-job watchdogs, per-unit fault counters and an
   error log. Fault codes are listed in the interface specification, including a code of its own for a
   source handle that is not mapped.
@@ -110,80 +112,80 @@ the requirements.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes, cold twiddle table | 4,692 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
-| the same with the table prefetched | 4,719 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
+| 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes and 256 pages, cold twiddle table | 4,692 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`, before it moved to 2,048 pages) |
+| the same with the table prefetched | 4,719 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`, as above) |
 | the NTT unit alone, cold and prefetched | 4,669 and 4,201 cycles | 4,800 | `make test` (`dv/unit/ntt_target`) |
-| element-wise product of two resident 65,536-word limbs through `lmf_top`, job with the product less job without | 296 cycles | 284 (90 % of peak) | `make top-target` (`dv/top/top_target_mul`) |
-| the arithmetic unit alone, issue to completion | 279 cycles | 284 | `make test` (`dv/unit/mau_target`) |
+| eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product | 274.12 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`) |
+| one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make test` (`dv/top/top_mul_rate`) |
+| the arithmetic unit alone at 256 lanes, one product, issue to completion | 279 cycles | 284 | `make test` (`dv/unit/mau_target`) |
+| first limb read of the first job after reset, from its doorbell, after reset and after a reset in mid-traffic | 141 cycles each | 300 | `make test` (`dv/top/top_first_read`) |
 | pages of a faulted context holding 1,904 of 2,048 pages back in use, from the abort to the admission of a job needing them, two other contexts running | 277 cycles | 5,000 | `make test` (`dv/top/top_contain_release`) |
+| the same release with fifteen other contexts running, from the abort to the kill acknowledge | 434 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
+| those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 19.2 % lower | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`, known failing) |
 | other contexts' work across a fault, fault-free and with the fault | 13,475 and 13,177 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
+| fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | @@CAMPAIGN@@ | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
+| programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | @@BOOT@@ cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
 | 65,536-word limb load, 512 cycles of memory latency, ring traffic running | 4,096 beats in 4,829 cycles | none | `make test` (`dv/unit/dma_rate`) |
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 368 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
-| mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
-| protocol models | 519,614 and 835,128 states, no error | no error | `make model` |
-| CI, `bash .ci/run` on six cores (`taskset -c 2-7`, `JOBS=6`) | lint 217 s, test 887 s, elab 415 s, mutants 378 s: 32 minutes | ten minutes (aim) | `.ci/run` |
+| mutants | @@MUTANTS@@ | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
+| protocol models | 519,614 and 835,128 states, no error | no error | `make model` (before the memory manager's control pipeline went to four stages) |
+| CI, `bash .ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | @@CI2@@ | 60 minutes, ten minutes aimed at | `.ci/run` |
+| CI, `bash .ci/run` on six cores (`taskset -c 2-7`, `JOBS=6`), other builds running beside it | @@CI6@@ | ten minutes (aim) | `.ci/run` |
 
-Slow-corner timing at 2.5 ns, ASAP7, after synthesis and before placement, each unit synthesized flat
-at full size from its own file list (`syn/synth_unit.sh`, as `make synth-unit` runs it):
+`make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
+the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
+model is written. Each unit is then synthesized at full size (256 lanes, 2,048 pages) with those
+modules as black boxes carrying their models, so the permutation network, the bank mapping, the NTT
+data network and the operand routing are timed at their real width. The glue of `lmf_top` is timed
+last. Slow corner, 2.5 ns, ASAP7, before placement, cells and area without the macros:
 
-| unit | worst setup slack | cells | cell area |
-| --- | --- | --- | --- |
-| `lmf_modmul_lane` | +319.8 ps | 15,205 | 2,177.4 um2 |
-| `lmf_bfly_r4` | +263.9 ps | 80,240 | 12,046.6 um2 |
-| `lmf_spm_slice` (with one `fakeram7_2048x39`) | +713.3 ps | 876 | 129.9 um2 |
-| `lmf_host_top` | +1,564.3 ps | 1,007 | 152.2 um2 |
-| `lmf_ctx_top` | +151.8 ps | 88,292 | 12,313.5 um2 |
-| `lmf_cmd_top` | +111.9 ps | 66,743 | 9,381.6 um2 |
-| `lmf_mmu_top` | -21.1 ps | 88,603 | 11,462.5 um2 |
-| `lmf_dma_top` | +221.1 ps | 193,224 | 28,380.2 um2 |
-| `lmf_key_top` | +225.2 ps | 134,959 | 19,380.9 um2 |
-| `lmf_rel_top` | +1,189.0 ps | 34,274 | 4,901.1 um2 |
-
-The control units were timed before the last changes to the memory manager, the streamer, the expander
-and the DMA, whose slack has not been measured again at full size.
+@@SYNTH@@
 
 ## Known issues
 
 Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KNOWN without failing it.
 
-- `BLIND_ROTATE` and `LWE_KEYSWITCH` ship as microcode but need the micro-operations `MONO_INDIRECT`,
-  `MONO_SUB_INDIRECT` and `MAC_BROADCAST`, which the interface specification describes as proposals and
-  the block does not implement. Both commands end with an `LMF_FAULT_OPCODE` record
-  (`top_blind_rotate_*`, `top_lwe_keyswitch_*`). `PACK` has no microcode, and the bootstrap has not run.
-- Key switching takes one prime per digit (no `dnum` of 1), and has been run at N = 1,024 and 4,096
-  only, with 2 primes plus P at 4,096. The BFV multiply, the chained CKKS job followed by a job of
-  another degree, and key switching at N = 2,048 have no test yet.
-- The element-wise product measures 296 cycles through `lmf_top` against 284 (`top_target_mul`). The
-  figure includes the expansion and issue of the MUL descriptor, since no issue-to-retire point is
-  measured yet. The 256-lane top-level target tests run outside CI, because their build takes most of an
-  hour.
-- The 2,000-upset fault campaign through `lmf_top` is not built. Upsets are forced in unit tests, and at
-  the top only at unit boundaries (completion status, a write-port data bit, the poison bit).
-- The page release test could only run two other contexts beside a faulted context holding 1,904 pages,
-  not 15, because the other TFHE commands need at least 192 pages. In its fault-free run the faulted
-  context still runs its work, so the throughput comparison leans in the design's favour.
-- `make synth` has not completed at full size: Yosys spent more than 25 minutes in the `check` step of
-  `synth` on the whole hierarchy. The five datapath units and the glue of `lmf_top` have not been timed
-  at full size. `lmf_mmu_top` misses 2.5 ns by 21 ps before placement on the unbuffered read address of
-  the reference count RAM (see the synthesis note).
-- `lmf_mmu_xlt`, `lmf_sb_top`, `lmf_scale_top` and `lmf_mmu_ctl` are still above 600 lines of logic.
+- The 256-lane `top_target_mul`, reworked to time eight back-to-back products at 2,048 pages, has not
+  run, because its build takes most of an hour. Its 16-lane proxy passes. `top_target_ntt` moved to
+  2,048 pages with it and has not run there either, so its figures above are from 256 pages.
+- `top_contain_release_busy` fails its rate check. At 16 lanes a 1,024-word limb takes 16 pages, so
+  beside a faulted context holding 1,904 pages only three of the other contexts' jobs fit at a time,
+  and the freed pages let more of them run after the abort. A run in which the held job ends normally
+  drops 10.2 %, so the figure mixes that effect with any stall caused by the kill. The other contexts
+  retired one micro-operation in the 434 cycles from the abort to the kill acknowledge, against about
+  five at their earlier rate, which may be a short pause of other contexts during a kill.
+- Fault campaign runs 1 and 4 retry 98.7 % of live lane upsets against 99 %. Every upset they do not
+  retry changed no result (a butterfly's middle-stage modulus register, bit 31 of the multiplier's
+  `qinv_reg`, a permutation network tag bit) and is counted as live rather than masked. The injector
+  never draws the last lanes of the permutation network's `lanes_reg`.
+- `make synth` has not completed. The arithmetic unit's lane (`lmf_mau_lane`) misses 2.5 ns by 415.7 ps
+  on the path from the modulus input through the one-stage modular adder, so the step fails. The DMA
+  step stops because its landing queue (`u_stage.u_store.u_land_queue`, 20,480 bits) is a flop array
+  above the 4,096 bits that may sit outside a macro. @@SYNTHMISSING@@
+- The BFV multiply with relinearization is not built.
+- Key switching needs k = alpha and L a multiple of alpha, dnum at most 6, and a conversion table of
+  whole constant limbs that dominates key traffic when dnum is small. `CMULT` and `ROTATE` with digits
+  of three primes have run only in the model.
+- `PACK` runs on prime 0 only, with one merge per command, because a sequence has two immediates. The
+  bootstrap test uses a ring secret of 16 ones, because a dense LWE key switching key at N = 1,024
+  does not fit the testbench's key store.
+- `lmf_sb_top` (606 lines of logic) and `lmf_mmu_xlt` (638) are still above 600 lines, and `lmf_top`
+  has 1,006 lines, nearly all port connections.
 - Slang rejects `lmf_dma_store` at 16 lanes (a shift by the full width of the staging register). Lint
   runs every unit at full size, where it passes.
 - Some upsets have no check: the immediate descriptor word before the expander's sum, the gadget word,
-  the scaling unit's setup registers for one cycle each, addresses, strides, permutation exponents and
-  sample indices. An upset that sets poison on a good word faults the context instead of retrying.
-- After the first doorbell that follows reset, the data master stays quiet for about 4,000 cycles before
-  the first job's load, although `INIT_DONE` is set after about 260 cycles at 256 pages.
-- The memory manager's clean-context check, the reservation hold in the first cycle of a kill and the
-  streamer's per-context twiddle release are not in the Murphi models.
-- Only the top-level tests `top_regs` and `top_reset` run in Icarus, because Icarus simulates the block
-  at about 40 cycles a second.
-- CI takes about 32 minutes on six cores, three times the ten-minute aim. On two cores (`taskset -c
-  0,1`, `JOBS=2`) lint, test and elab took 222 s, 2,307 s and 515 s, 51 minutes before the mutants,
-  so the whole run is over an hour there. Most of the time goes to the four shared top-level builds,
-  the two Icarus top-level runs and the 256-lane unit tests.
+  the scaling unit's setup registers for one cycle each, addresses, strides, permutation exponents
+  once checked, and sample indices. An uncorrectable word in a key buffer half is reported as a
+  residue failure.
+- The arithmetic unit's broadcast word fetch is not part of its bank spreading, so a fetch can stall
+  another of its streams for a cycle, and the modulus and other operation fields still fan out from
+  the slot registers to every lane.
+- The memory manager's clean-context check, the reservation hold in the first cycle of a kill, the
+  four-stage control pipeline and the streamer's per-context twiddle release are not in the Murphi
+  models, and `make model` has not been run since.
+- No test starts from a random initial state (`+verilator+rand+reset`).
 - `make coverage`, `make formal` and `make pnr` do not exist yet.
 - The NTT is tested at 65,536 points only at 256 lanes, and the NTT-based product against the
   schoolbook product only up to 16,384 points.
