@@ -198,10 +198,12 @@ from an independent review. Where the covering test has not landed or fails, the
        case of ``dv/unit/sb_directed``.
    * - R3-5
      - The sign and page tags of ``AUTO_COEF`` words cross the lane network and rotator with no check, so
-       one upset negates or misplaces a coefficient.
+       one upset negates a coefficient or writes it to another page.
      - medium
-     - The tags carry even parity, checked where they enter the subtractor.
-     - Directed case of ``dv/unit/perm``.
+     - Not fixed. An even parity on the tags, checked where they enter the subtractor, was tried and
+       taken out, because the failing lane still wrote its word to a page outside the destination
+       (``perm_full`` at 256 lanes). The write of a lane with a bad tag must be dropped as well.
+     - None yet.
    * - R3-6
      - A faulted context holds 1,900 of 2,048 pages while the other fifteen contexts run. Their retire
        rate must not drop by more than 1 % across the release.

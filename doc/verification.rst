@@ -1496,8 +1496,9 @@ command also named four tests of other sizes, which we stopped before their buil
 runner printed no summary and the results were read from each test's ``run.log``. The CPU time is
 Verilator's own figure for each simulation, on a host loaded by other builds. ``top_mixed_stream``
 passed on the same build. ``top_contain_uncorr``, ``top_contain_uncorr_stored``,
-``top_contain_poison_refill`` and ``top_ext_product_1024`` passed on a build of the RTL before the
-permutation tag parity.
+``top_contain_poison_refill`` and ``top_ext_product_1024`` passed on a build of the RTL without the
+permutation tag parity, which was later taken out again. The runs of ``make test`` on the merged tree
+are in the status table.
 
 .. list-table:: Upsets by site and class, four runs of 500
    :header-rows: 1
@@ -1655,9 +1656,9 @@ word that the unit writes.
   which is zero when the low 32 - k bits of T are zero (T even for bit 31, T a multiple of 64 for
   bit 26, and any zero operand). m is then unchanged, and so is the product. For any other T the
   low-half check fails.
-- The tag bits of the permutation network's ``lanes_reg`` (sign, page index and parity) are read
-  only by ``AUTO_COEF``, which the stream does not run. Other operations carry them as zeros. An
-  ``AUTO_COEF`` tag upset fails the tag parity (the ``perm`` unit test).
+- The tag bits of the permutation network's ``lanes_reg`` (sign and page index) are read only by
+  ``AUTO_COEF``, which the stream does not run. Other operations carry them as zeros. An
+  ``AUTO_COEF`` tag upset has no check (see the known issues of the README).
 
 These upsets count as live lane upsets, so a run can fall short of the 99 % target on masking alone.
 
