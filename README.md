@@ -147,6 +147,12 @@ last. Slow corner, 2.5 ns, ASAP7, before placement, cells and area without the m
 
 Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KNOWN without failing it.
 
+- `top_contain_watchdog` has regressed. After the fault clear, its victim context's last job (a LOAD
+  and a STORE of one limb) ends with a watchdog record at 804 cycles against its 800-cycle budget.
+  It passed before this round's changes to the memory manager (per-context handle table banks and
+  version counter for admission after reset, and the registered reference count read) were merged
+  together, and the cause has not been found.
+
 - The 256-lane `top_target_mul`, reworked to time eight back-to-back products at 2,048 pages, has not
   run, because its build takes most of an hour. Its 16-lane proxy passes. `top_target_ntt` moved to
   2,048 pages with it and has not run there either, so its figures above are from 256 pages.
@@ -177,7 +183,9 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   runs every unit at full size, where it passes.
 - Some upsets have no check: the immediate descriptor word before the expander's sum, the gadget word,
   the scaling unit's setup registers for one cycle each, addresses, strides, permutation exponents
-  once checked, and sample indices. An uncorrectable word in a key buffer half is reported as a
+  once checked, sample indices, and the sign and page tags that `AUTO_COEF` carries across the lane
+  network (a parity on them was taken out because the failing lane still wrote its word outside the
+  destination). An uncorrectable word in a key buffer half is reported as a
   residue failure.
 - The arithmetic unit's broadcast word fetch is not part of its bank spreading, so a fetch can stall
   another of its streams for a cycle, and the modulus and other operation fields still fan out from
