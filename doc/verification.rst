@@ -819,14 +819,10 @@ Status
 ------
 
 The table gives every 16-lane top-level test with its shared build, the cycle count of its last
-script and its result in one run of ``bash .ci/run`` on a clean clone (six cores, ``JOBS=6``).
-``top_regs`` and ``top_reset`` also run in Icarus, which simulates the 16-lane block at about 40
-cycles a second. The tests that fail are those of ``dv/known_failing.txt``: the blind-rotation step
-and LWE key switching end with an ``LMF_FAULT_OPCODE`` record, because their microcode needs
-micro-operations that the block does not implement.
-
-The rows marked as key switching runs come from runs of those tests alone with
-``dv/scripts/run_test.sh`` after the key switching sequences ended over Q, not from the full run.
+script and its result in one run of ``bash .ci/run`` on a clean clone of the merged tree (eight cores,
+``JOBS=8``, with other builds on the host). ``top_regs``, ``top_reset`` and ``top_first_read`` also
+run in Icarus, which simulates the 16-lane block at about 40 cycles a second.
+The tests that fail are those of ``dv/known_failing.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -837,236 +833,292 @@ The rows marked as key switching runs come from runs of those tests alone with
      - result
    * - ``top_abort``
      - 16 x 256
-     - 11,858
+     - 8,846
      - pass in Verilator
    * - ``top_abort_key``
      - 16 x 256
-     - 16,732
+     - 13,314
      - pass in Verilator
    * - ``top_addr_window``
      - 16 x 256
-     - 7,569
+     - 3,838
      - pass in Verilator
    * - ``top_bfv_mod_switch_1024``
-     - 16 x 512
-     - 14,664
+     - 16 x 2,048
+     - 32,978
      - pass in Verilator
    * - ``top_bfv_mod_switch_4096``
-     - 16 x 1024
-     - 37,164
+     - 16 x 2,048
+     - 54,604
      - pass in Verilator
    * - ``top_blind_rotate_1024``
-     - 16 x 512
-     - 7,284
-     - fail in Verilator, known failing
+     - 16 x 2,048
+     - 57,051
+     - pass in Verilator
    * - ``top_blind_rotate_2048``
-     - 16 x 512
-     - 7,284
-     - fail in Verilator, known failing
+     - 16 x 2,048
+     - 57,370
+     - pass in Verilator
+   * - ``top_blind_rotate_corner_1024``
+     - 16 x 2,048
+     - 72,771
+     - pass in Verilator
+   * - ``top_bootstrap_1024``
+     - 16 x 2,048
+     - 536,307
+     - pass in Verilator
    * - ``top_ckks_chain_2048``
-     - 16 x 2048
-     - 199,583
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 196,264
+     - pass in Verilator
    * - ``top_cmult_1024``
-     - 16 x 512
-     - 60,366
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 62,516
+     - pass in Verilator
    * - ``top_cmult_4096``
-     - 16 x 2048
-     - 110,561
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 111,228
+     - pass in Verilator
    * - ``top_cmult_d2a2_2048``
-     - 16 x 2048
-     - 122,680
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 124,185
+     - pass in Verilator
    * - ``top_cmux_1024``
-     - 16 x 512
-     - 38,495
+     - 16 x 2,048
+     - 56,494
      - pass in Verilator
    * - ``top_cmux_2048``
-     - 16 x 512
-     - 53,391
+     - 16 x 2,048
+     - 71,648
      - pass in Verilator
    * - ``top_contain_abort``
      - 16 x 256
-     - 13,542
+     - 9,950
      - pass in Verilator
    * - ``top_contain_data_read``
      - 16 x 256
-     - 13,661
+     - 9,732
      - pass in Verilator
    * - ``top_contain_data_write``
      - 16 x 256
-     - 14,419
+     - 10,820
      - pass in Verilator
    * - ``top_contain_key_read``
      - 16 x 256
-     - 13,854
+     - 9,892
      - pass in Verilator
    * - ``top_contain_poison_refill``
      - 16 x 256
-     - 64,110
+     - 59,063
      - pass in Verilator
    * - ``top_contain_release``
-     - 16 x 2048
-     - 33,433
+     - 16 x 2,048
+     - 50,162
+     - pass in Verilator
+   * - ``top_contain_release_busy``
+     - 16 x 2,048
+     - 71,872
      - pass in Verilator
    * - ``top_contain_shared_fill``
-     - 16 x 2048
-     - 12,281
+     - 16 x 2,048
+     - 10,424
      - pass in Verilator
    * - ``top_contain_throughput``
-     - 16 x 2048
-     - 58,677
+     - 16 x 2,048
+     - 75,427
+     - pass in Verilator
+   * - ``top_contain_twiddle_uncorr``
+     - 16 x 2,048
+     - 9,133
+     - pass in Verilator
+   * - ``top_contain_twiddle_uncorr_twice``
+     - 16 x 2,048
+     - 7,664
      - pass in Verilator
    * - ``top_contain_uncorr``
      - 16 x 256
-     - 13,900
+     - 10,047
      - pass in Verilator
    * - ``top_contain_uncorr_stored``
      - 16 x 256
-     - 13,718
+     - 10,179
      - pass in Verilator
    * - ``top_contain_watchdog``
      - 16 x 256
-     - 14,211
-     - pass in Verilator
+     - 10,051
+     - known failing in Verilator
    * - ``top_ext_product_1024``
-     - 16 x 512
-     - 17,769
+     - 16 x 2,048
+     - 36,068
      - pass in Verilator
    * - ``top_ext_product_2048``
-     - 16 x 512
-     - 22,642
+     - 16 x 2,048
+     - 40,749
      - pass in Verilator
+   * - ``top_first_read``
+     - 16 x 256
+     - 4,454
+     - pass in Verilator, pass in Icarus
    * - ``top_followup_admit``
      - 16 x 256
-     - 18,836
+     - 15,388
      - pass in Verilator
    * - ``top_free_hazard``
      - 16 x 256
-     - 16,993
+     - 12,669
      - pass in Verilator
    * - ``top_keyswitch_1024``
-     - 16 x 512
-     - 56,677
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 58,365
+     - pass in Verilator
    * - ``top_keyswitch_4096``
-     - 16 x 2048
-     - 94,599
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 94,199
+     - pass in Verilator
    * - ``top_keyswitch_d1a3_2048``
-     - 16 x 1024
-     - 81,098
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 82,088
+     - pass in Verilator
    * - ``top_keyswitch_d1a3_4096``
-     - 16 x 2048
-     - 139,875
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 138,659
+     - pass in Verilator
    * - ``top_keyswitch_d2a2_2048``
-     - 16 x 1024
-     - 101,064
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 101,768
+     - pass in Verilator
    * - ``top_keyswitch_d2a2_4096``
-     - 16 x 2048
-     - 177,169
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 175,068
+     - pass in Verilator
    * - ``top_keyswitch_d3a1_2048``
-     - 16 x 1024
-     - 84,482
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 86,819
+     - pass in Verilator
    * - ``top_keyswitch_d3a1_4096``
-     - 16 x 2048
-     - 143,774
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 144,254
+     - pass in Verilator
    * - ``top_lwe_keyswitch_1024``
-     - 16 x 512
-     - 7,396
-     - fail in Verilator, known failing
+     - 16 x 2,048
+     - 30,791
+     - pass in Verilator
    * - ``top_lwe_keyswitch_2048``
-     - 16 x 512
-     - 7,310
-     - fail in Verilator, known failing
+     - 16 x 2,048
+     - 32,113
+     - pass in Verilator
    * - ``top_mixed_stream``
-     - 16 x 2048
-     - 93,094
+     - 16 x 2,048
+     - 108,944
      - pass in Verilator
    * - ``top_mod_lower_1024``
-     - 16 x 512
-     - 8,866
+     - 16 x 2,048
+     - 27,124
      - pass in Verilator
    * - ``top_mod_lower_4096``
-     - 16 x 1024
-     - 13,240
+     - 16 x 2,048
+     - 30,970
      - pass in Verilator
    * - ``top_mod_raise_1024``
-     - 16 x 512
-     - 14,857
+     - 16 x 2,048
+     - 32,936
      - pass in Verilator
    * - ``top_mod_raise_4096``
-     - 16 x 1024
-     - 38,635
+     - 16 x 2,048
+     - 56,115
+     - pass in Verilator
+   * - ``top_mul_rate``
+     - 16 x 2,048
+     - 14,797
+     - pass in Verilator
+   * - ``top_pack_1024``
+     - 16 x 2,048
+     - 109,728
+     - pass in Verilator
+   * - ``top_pack_2048``
+     - 16 x 2,048
+     - 167,629
      - pass in Verilator
    * - ``top_perm_raw``
      - 16 x 256
-     - 16,944
+     - 13,243
      - pass in Verilator
    * - ``top_quota_wait``
      - 16 x 256
-     - 21,363
+     - 17,696
      - pass in Verilator
    * - ``top_regs``
      - 16 x 256
      - 10,817
      - pass in Verilator, pass in Icarus
    * - ``top_rescale_1024``
-     - 16 x 512
-     - 23,181
+     - 16 x 2,048
+     - 41,712
      - pass in Verilator
    * - ``top_rescale_4096``
-     - 16 x 1024
-     - 37,164
+     - 16 x 2,048
+     - 54,604
      - pass in Verilator
    * - ``top_reset``
      - 16 x 256
-     - 21,190
+     - 14,124
      - pass in Verilator, pass in Icarus
    * - ``top_retry_inplace``
      - 16 x 256
-     - 19,776
+     - 16,351
      - pass in Verilator
    * - ``top_retry_second``
      - 16 x 256
-     - 15,130
+     - 11,054
      - pass in Verilator
    * - ``top_rotate_1024``
-     - 16 x 512
-     - 55,396
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 58,757
+     - pass in Verilator
    * - ``top_rotate_4096``
-     - 16 x 2048
-     - 93,829
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 93,556
+     - pass in Verilator
    * - ``top_rotate_d2a2_2048``
-     - 16 x 2048
-     - 105,021
-     - pass in Verilator (key switching runs)
+     - 16 x 2,048
+     - 103,491
+     - pass in Verilator
    * - ``top_sample_extract_1024``
-     - 16 x 512
-     - 9,884
+     - 16 x 2,048
+     - 28,137
      - pass in Verilator
    * - ``top_sample_extract_2048``
-     - 16 x 512
-     - 11,164
+     - 16 x 2,048
+     - 29,420
+     - pass in Verilator
+   * - ``top_sample_extract_corner_1024``
+     - 16 x 2,048
+     - 28,157
      - pass in Verilator
    * - ``top_sequence_fault``
-     - 16 x 512
-     - 6,604
+     - 16 x 2,048
+     - 5,318
      - pass in Verilator
    * - ``top_twiddle_rewrite``
      - 16 x 256
-     - 21,896
+     - 17,923
      - pass in Verilator
+   * - ``top_upset_campaign_1``
+     - 16 x 2,048
+     - 208,959
+     - known failing in Verilator
+   * - ``top_upset_campaign_2``
+     - 16 x 2,048
+     - 211,900
+     - pass in Verilator
+   * - ``top_upset_campaign_3``
+     - 16 x 2,048
+     - 197,810
+     - pass in Verilator
+   * - ``top_upset_campaign_4``
+     - 16 x 2,048
+     - 213,207
+     - known failing in Verilator
 
 A few figures from these runs:
 

@@ -123,8 +123,8 @@ the requirements.
 | the same release with fifteen other contexts running, from the abort to the kill acknowledge | 434 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
 | those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 19.2 % lower | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`, known failing) |
 | other contexts' work across a fault, fault-free and with the fault | 13,475 and 13,177 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
-| fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | @@CAMPAIGN@@ | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
-| programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | @@BOOT@@ cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
+| fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,101 scratchpad upsets corrected, 885 of 896 live lane upsets retried (98.8 %), 11 with no effect on any result, 3 on idle registers, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
+| programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 511,177 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
 | 65,536-word limb load, 512 cycles of memory latency, ring traffic running | 4,096 beats in 4,829 cycles | none | `make test` (`dv/unit/dma_rate`) |
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 368 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
@@ -141,7 +141,25 @@ modules as black boxes carrying their models, so the permutation network, the ba
 data network and the operand routing are timed at their real width. The glue of `lmf_top` is timed
 last. Slow corner, 2.5 ns, ASAP7, before placement, cells and area without the macros:
 
-@@SYNTH@@
+| module | worst setup slack | cells | cell area | measured by |
+| --- | --- | --- | --- | --- |
+| leaf `lmf_modmul_lane` (four operand widths) | +303.8 to +411.0 ps | 15,083 to 15,921 | 2,148.9 to 2,432.9 um2 | `make synth` |
+| leaf `lmf_ntt_bfly` | +751.9 ps | 20,533 | 3,142.1 um2 | `make synth` |
+| leaf `lmf_mau_lane` | -415.7 ps | 16,825 | 2,452.2 um2 | `make synth` |
+| leaf `lmf_scale_lane` | +221.7 ps | 30,714 | 4,243.6 um2 | `make synth` |
+| leaf `lmf_spm_lane` (four `fakeram7_2048x39`) | +717.9 ps | 7,301 | 894.1 um2 | `make synth` |
+| `lmf_host_top` | +1,564.3 ps | 1,007 | 152.2 um2 | `make synth` |
+| `lmf_ctx_top` | +85.8 ps | 88,192 | 12,313.2 um2 | `make synth` |
+| `lmf_cmd_top` | +110.5 ps | 69,228 | 9,732.3 um2 | `make synth` |
+| `lmf_sb_top` | +386.1 ps | 130,041 | 18,265.4 um2 | `make synth` |
+| `lmf_mmu_top`, before the per-context handle table banks | +145.4 ps | 88,984 | 11,531.6 um2 | `make synth` |
+| `lmf_rel_top` | +1,219.6 ps | 34,316 | 4,904.5 um2 | `make synth` |
+| `lmf_key_top` | +353.7 ps | 138,668 | 19,870.8 um2 | `make synth` |
+| `lmf_dma_top`, `lmf_spm_top`, `lmf_scale_top`, `lmf_perm_top`, `lmf_mau_top`, `lmf_ntt_top`, glue of `lmf_top` | not timed yet | | | |
+
+The runs were stopped before the units in the last row, so no total is given. Each step stayed under
+3.1 GB. The first five units were run before the memory manager's handle table changed, and the
+memory manager has not been timed since.
 
 ## Known issues
 
@@ -152,7 +170,6 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   It passed before this round's changes to the memory manager (per-context handle table banks and
   version counter for admission after reset, and the registered reference count read) were merged
   together, and the cause has not been found.
-
 - The 256-lane `top_target_mul`, reworked to time eight back-to-back products at 2,048 pages, has not
   run, because its build takes most of an hour. Its 16-lane proxy passes. `top_target_ntt` moved to
   2,048 pages with it and has not run there either, so its figures above are from 256 pages.
@@ -169,7 +186,8 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
 - `make synth` has not completed. The arithmetic unit's lane (`lmf_mau_lane`) misses 2.5 ns by 415.7 ps
   on the path from the modulus input through the one-stage modular adder, so the step fails. The DMA
   step stops because its landing queue (`u_stage.u_store.u_land_queue`, 20,480 bits) is a flop array
-  above the 4,096 bits that may sit outside a macro. @@SYNTHMISSING@@
+  above the 4,096 bits that may sit outside a macro. The scratchpad, scaling, permutation, arithmetic and NTT units and the glue of `lmf_top` have
+  not been timed with this flow.
 - The BFV multiply with relinearization is not built.
 - Key switching needs k = alpha and L a multiple of alpha, dnum at most 6, and a conversion table of
   whole constant limbs that dominates key traffic when dnum is small. `CMULT` and `ROTATE` with digits
