@@ -302,30 +302,19 @@ machine was too loaded for it to finish in time.
      - measured
      - limit
    * - ``mul_4096``
-     - 274.12 cycles per product
+     - 325.25 cycles per product
      - 284
    * - ``mul_4096_latency``
      - 296 cycles
      - none
 
-These figures come from Verilator, run with
-``taskset -c 2-7 dv/scripts/run_all.sh build/mine dv/top/top_mul_rate``. Icarus gave the same two
-figures through ``taskset -c 2-7 dv/scripts/run_test.sh dv/top/top_mul_rate icarus build/mine``,
-which runs it although its ``sims`` file names Verilator only.
-
-Before that change the proxy measured 325.25 cycles per product, the same in Verilator and Icarus.
-The first product streamed its 256 rows without a gap, but from the second product on the MAU's
-streams idled one cycle per page of 4 rows. We reproduced this in the ``mau`` unit test by making
-destination translations slower than source translations. There the cause was the order in which
-the unit's own streams claimed banks. The write stream claimed last, and it started each product
-late, behind its destination translation, so the result queue was full by the time it ran. It then
-settled one bank behind the ``SRC1`` read, lost its bank once per page, and the full result queue
-stopped the lanes each time. The write stream now claims its bank ahead of the reads, which lets the
-reads slip instead (see the MAU streams section of the microarchitecture). The port trace of the
-block was not repeated after the change, and only the figure above was measured.
-
-The single-product latency is unchanged at 296 cycles. The 256-lane ``top_target_mul`` has not
-been run with this change.
+Eight back-to-back products take longer each than a single product does alone, so the proxy fails and
+is listed in ``dv/known_failing.txt``. The proxy gave the same figures in Verilator and Icarus. A
+trace of the MAU's scratchpad ports shows why. The first product reads and writes its 256 rows
+without a gap. From the second product on, both read streams and the write stream idle together one
+cycle in five, which is one cycle per page of 4 rows, so a product takes about 329 cycles from one
+completion to the next. The scratchpad never held off a MAU request in that trace, so the gap
+comes from the MAU's own stream gating. The cause has not been found.
 
 Tests
 -----

@@ -421,8 +421,7 @@ module lmf_mau_top #(
   );
 
   lmf_mau_banks #(
-      .STREAMS(STREAMS),
-      .DRAIN  (WRITER)
+      .STREAMS(STREAMS)
   ) u_banks (
       .held     (held),
       .held_bank(req_bank),
