@@ -176,10 +176,10 @@ from an independent review. Where the covering test has not landed or fails, the
      - Eight back-to-back products on resident limbs take 325 cycles each against 284. The write stream
        claims its bank after the two reads, starts each product late and loses its bank once per page.
      - medium
-     - The arithmetic unit's write stream claims its bank ahead of the reads, whose buffers absorb a
-       slipped row.
-     - ``top_mul_rate`` (16-lane proxy of the 256-lane target) and the back-to-back case of
-       ``dv/unit/mau``. The 256-lane ``top_target_mul`` has not run since.
+     - Not fixed. Letting the write stream claim its bank ahead of the reads gave 274 cycles, but was
+       taken out because ``top_contain_watchdog`` then overran its watchdog budget for a reason not
+       yet found.
+     - ``top_mul_rate`` (16-lane proxy of the 256-lane target), known failing.
    * - R3-3
      - An upset sets the poison bit of a good word in the product's delay line. The write port skips its
        residue check for poisoned words, so the word is stored as poison and the context later faults

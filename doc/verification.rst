@@ -834,51 +834,51 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator
    * - ``top_bfv_mod_switch_1024``
      - 16 x 2,048
-     - 32,978
+     - 32,919
      - pass in Verilator
    * - ``top_bfv_mod_switch_4096``
      - 16 x 2,048
-     - 54,604
+     - 54,898
      - pass in Verilator
    * - ``top_blind_rotate_1024``
      - 16 x 2,048
-     - 57,051
+     - 57,135
      - pass in Verilator
    * - ``top_blind_rotate_2048``
      - 16 x 2,048
-     - 57,370
+     - 57,657
      - pass in Verilator
    * - ``top_blind_rotate_corner_1024``
      - 16 x 2,048
-     - 72,771
+     - 72,619
      - pass in Verilator
    * - ``top_bootstrap_1024``
      - 16 x 2,048
-     - 536,307
+     - 537,928
      - pass in Verilator
    * - ``top_ckks_chain_2048``
      - 16 x 2,048
-     - 196,264
+     - 201,789
      - pass in Verilator
    * - ``top_cmult_1024``
      - 16 x 2,048
-     - 62,516
+     - 63,066
      - pass in Verilator
    * - ``top_cmult_4096``
      - 16 x 2,048
-     - 111,228
+     - 113,384
      - pass in Verilator
    * - ``top_cmult_d2a2_2048``
      - 16 x 2,048
-     - 124,185
+     - 125,252
      - pass in Verilator
    * - ``top_cmux_1024``
      - 16 x 2,048
-     - 56,494
+     - 56,746
      - pass in Verilator
    * - ``top_cmux_2048``
      - 16 x 2,048
-     - 71,648
+     - 71,646
      - pass in Verilator
    * - ``top_contain_abort``
      - 16 x 256
@@ -890,7 +890,7 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator
    * - ``top_contain_data_write``
      - 16 x 256
-     - 10,820
+     - 10,666
      - pass in Verilator
    * - ``top_contain_key_read``
      - 16 x 256
@@ -902,19 +902,19 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator
    * - ``top_contain_release``
      - 16 x 2,048
-     - 50,162
+     - 50,185
      - pass in Verilator
    * - ``top_contain_release_busy``
      - 16 x 2,048
-     - 71,872
-     - pass in Verilator
+     - 74,408
+     - known failing in Verilator
    * - ``top_contain_shared_fill``
      - 16 x 2,048
      - 10,424
      - pass in Verilator
    * - ``top_contain_throughput``
      - 16 x 2,048
-     - 75,427
+     - 75,453
      - pass in Verilator
    * - ``top_contain_twiddle_uncorr``
      - 16 x 2,048
@@ -926,23 +926,23 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator
    * - ``top_contain_uncorr``
      - 16 x 256
-     - 10,047
+     - 10,174
      - pass in Verilator
    * - ``top_contain_uncorr_stored``
      - 16 x 256
-     - 10,179
+     - 10,242
      - pass in Verilator
    * - ``top_contain_watchdog``
      - 16 x 256
-     - 10,051
-     - known failing in Verilator
+     - 10,023
+     - pass in Verilator
    * - ``top_ext_product_1024``
      - 16 x 2,048
-     - 36,068
+     - 36,025
      - pass in Verilator
    * - ``top_ext_product_2048``
      - 16 x 2,048
-     - 40,749
+     - 40,900
      - pass in Verilator
    * - ``top_first_read``
      - 16 x 256
@@ -958,47 +958,47 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator
    * - ``top_keyswitch_1024``
      - 16 x 2,048
-     - 58,365
+     - 59,379
      - pass in Verilator
    * - ``top_keyswitch_4096``
      - 16 x 2,048
-     - 94,199
+     - 94,542
      - pass in Verilator
    * - ``top_keyswitch_d1a3_2048``
      - 16 x 2,048
-     - 82,088
+     - 83,287
      - pass in Verilator
    * - ``top_keyswitch_d1a3_4096``
      - 16 x 2,048
-     - 138,659
+     - 141,574
      - pass in Verilator
    * - ``top_keyswitch_d2a2_2048``
      - 16 x 2,048
-     - 101,768
+     - 103,253
      - pass in Verilator
    * - ``top_keyswitch_d2a2_4096``
      - 16 x 2,048
-     - 175,068
+     - 178,324
      - pass in Verilator
    * - ``top_keyswitch_d3a1_2048``
      - 16 x 2,048
-     - 86,819
+     - 86,674
      - pass in Verilator
    * - ``top_keyswitch_d3a1_4096``
      - 16 x 2,048
-     - 144,254
+     - 143,780
      - pass in Verilator
    * - ``top_lwe_keyswitch_1024``
      - 16 x 2,048
-     - 30,791
+     - 30,813
      - pass in Verilator
    * - ``top_lwe_keyswitch_2048``
      - 16 x 2,048
-     - 32,113
+     - 32,221
      - pass in Verilator
    * - ``top_mixed_stream``
      - 16 x 2,048
-     - 108,944
+     - 110,973
      - pass in Verilator
    * - ``top_mod_lower_1024``
      - 16 x 2,048
@@ -1010,23 +1010,23 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator
    * - ``top_mod_raise_1024``
      - 16 x 2,048
-     - 32,936
+     - 33,105
      - pass in Verilator
    * - ``top_mod_raise_4096``
      - 16 x 2,048
-     - 56,115
+     - 56,371
      - pass in Verilator
    * - ``top_mul_rate``
      - 16 x 2,048
-     - 14,797
-     - pass in Verilator
+     - 15,206
+     - known failing in Verilator
    * - ``top_pack_1024``
      - 16 x 2,048
-     - 109,728
+     - 109,648
      - pass in Verilator
    * - ``top_pack_2048``
      - 16 x 2,048
-     - 167,629
+     - 168,342
      - pass in Verilator
    * - ``top_perm_raw``
      - 16 x 256
@@ -1042,11 +1042,11 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator, pass in Icarus
    * - ``top_rescale_1024``
      - 16 x 2,048
-     - 41,712
+     - 41,436
      - pass in Verilator
    * - ``top_rescale_4096``
      - 16 x 2,048
-     - 54,604
+     - 54,898
      - pass in Verilator
    * - ``top_reset``
      - 16 x 256
@@ -1054,23 +1054,23 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator, pass in Icarus
    * - ``top_retry_inplace``
      - 16 x 256
-     - 16,351
+     - 15,645
      - pass in Verilator
    * - ``top_retry_second``
      - 16 x 256
-     - 11,054
+     - 11,173
      - pass in Verilator
    * - ``top_rotate_1024``
      - 16 x 2,048
-     - 58,757
+     - 58,099
      - pass in Verilator
    * - ``top_rotate_4096``
      - 16 x 2,048
-     - 93,556
+     - 94,137
      - pass in Verilator
    * - ``top_rotate_d2a2_2048``
      - 16 x 2,048
-     - 103,491
+     - 105,609
      - pass in Verilator
    * - ``top_sample_extract_1024``
      - 16 x 2,048
@@ -1094,19 +1094,19 @@ The tests that fail are those of ``dv/known_failing.txt``.
      - pass in Verilator
    * - ``top_upset_campaign_1``
      - 16 x 2,048
-     - 208,959
+     - 214,236
      - known failing in Verilator
    * - ``top_upset_campaign_2``
      - 16 x 2,048
-     - 211,900
+     - 213,444
      - pass in Verilator
    * - ``top_upset_campaign_3``
      - 16 x 2,048
-     - 197,810
+     - 202,512
      - pass in Verilator
    * - ``top_upset_campaign_4``
      - 16 x 2,048
-     - 213,207
+     - 218,447
      - known failing in Verilator
 
 A few figures from these runs:

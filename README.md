@@ -115,7 +115,7 @@ the requirements.
 | 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes and 256 pages, cold twiddle table | 4,692 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`, before it moved to 2,048 pages) |
 | the same with the table prefetched | 4,719 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`, as above) |
 | the NTT unit alone, cold and prefetched | 4,669 and 4,201 cycles | 4,800 | `make test` (`dv/unit/ntt_target`) |
-| eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product | 274.12 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`) |
+| eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product | 325.25 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`, known failing) |
 | one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make test` (`dv/top/top_mul_rate`) |
 | the arithmetic unit alone at 256 lanes, one product, issue to completion | 279 cycles | 284 | `make test` (`dv/unit/mau_target`) |
 | first limb read of the first job after reset, from its doorbell, after reset and after a reset in mid-traffic | 141 cycles each | 300 | `make test` (`dv/top/top_first_read`) |
@@ -129,10 +129,10 @@ the requirements.
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 368 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
-| mutants | @@MUTANTS@@ | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
+| mutants, measured on an earlier tree | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
 | protocol models | 519,614 and 835,128 states, no error | no error | `make model` (before the memory manager's control pipeline went to four stages) |
-| CI, `bash .ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`) | @@CI2@@ | 60 minutes, ten minutes aimed at | `.ci/run` |
-| CI, `bash .ci/run` on six cores (`taskset -c 2-7`, `JOBS=6`), other builds running beside it | @@CI6@@ | ten minutes (aim) | `.ci/run` |
+| CI, `bash .ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`), an earlier tree with 121 test runs | lint 227 s, test 1,657 s, elab 315 s, mutants 591 s: 47 minutes | 60 minutes, ten minutes aimed at | `.ci/run` |
+| CI, `bash .ci/run` on eight cores (`JOBS=8`) with other builds beside it, this tree | lint 235 s, test 728 s (4,823 CPU s), elab 291 s | ten minutes (aim) | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
 the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
@@ -165,13 +165,14 @@ memory manager has not been timed since.
 
 Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KNOWN without failing it.
 
-- `top_contain_watchdog` has regressed. After the fault clear, its victim context's last job (a LOAD
-  and a STORE of one limb) ends with a watchdog record at 804 cycles against its 800-cycle budget.
-  It passed before this round's changes to the memory manager (per-context handle table banks and
-  version counter for admission after reset, and the registered reference count read) were merged
-  together, and the cause has not been found.
+- Back-to-back products miss their rate: `top_mul_rate` measures 325.25 cycles a product against 284.
+  From the second product on, the arithmetic unit's write stream claims its bank after the two reads,
+  starts late and loses its bank once per page, so every stream idles one cycle in five. Letting the
+  write stream claim first gave 274.12 cycles, but the victim's last job in `top_contain_watchdog`
+  then overran its watchdog budget (804 cycles against 800, 728 before), and the cause was not found
+  in time, so that change is not in the block.
 - The 256-lane `top_target_mul`, reworked to time eight back-to-back products at 2,048 pages, has not
-  run, because its build takes most of an hour. Its 16-lane proxy passes. `top_target_ntt` moved to
+  run, because its build takes most of an hour. `top_target_ntt` moved to
   2,048 pages with it and has not run there either, so its figures above are from 256 pages.
 - `top_contain_release_busy` fails its rate check. At 16 lanes a 1,024-word limb takes 16 pages, so
   beside a faulted context holding 1,904 pages only three of the other contexts' jobs fit at a time,
@@ -212,6 +213,9 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   four-stage control pipeline and the streamer's per-context twiddle release are not in the Murphi
   models, and `make model` has not been run since.
 - No test starts from a random initial state (`+verilator+rand+reset`).
+- The two-core time of this tree has not been measured. Its test step alone took 4,823 CPU seconds
+  with the key switching, packing, bootstrap and campaign tests, so two cores are expected to take
+  about the 60 minutes that `.ci/run` must fit, with no margin.
 - `make coverage`, `make formal` and `make pnr` do not exist yet.
 - The NTT is tested at 65,536 points only at 256 lanes, and the NTT-based product against the
   schoolbook product only up to 16,384 points.
