@@ -123,8 +123,8 @@ the requirements.
 | the same release with fifteen other contexts running, from the abort to the kill acknowledge | 434 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
 | those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 19.2 % lower | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`, known failing) |
 | other contexts' work across a fault, fault-free and with the fault | 13,475 and 13,177 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
-| fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,101 scratchpad upsets corrected, 885 of 896 live lane upsets retried (98.8 %), 11 with no effect on any result, 3 on idle registers, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
-| programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 511,177 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
+| fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,098 scratchpad upsets corrected, 889 of 900 live lane upsets retried (98.8 %), 11 with no effect on any result, 2 on idle registers, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
+| programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 512,751 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
 | 65,536-word limb load, 512 cycles of memory latency, ring traffic running | 4,096 beats in 4,829 cycles | none | `make test` (`dv/unit/dma_rate`) |
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 368 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
@@ -180,7 +180,7 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   drops 10.2 %, so the figure mixes that effect with any stall caused by the kill. The other contexts
   retired one micro-operation in the 434 cycles from the abort to the kill acknowledge, against about
   five at their earlier rate, which may be a short pause of other contexts during a kill.
-- Fault campaign runs 1 and 4 retry 98.7 % of live lane upsets against 99 %. Every upset they do not
+- Fault campaign runs 1 and 4 retry 98.7 % and 98.2 % of live lane upsets against 99 %. Every upset they do not
   retry changed no result (a butterfly's middle-stage modulus register, bit 31 of the multiplier's
   `qinv_reg`, a permutation network tag bit) and is counted as live rather than masked. The injector
   never draws the last lanes of the permutation network's `lanes_reg`.
