@@ -129,10 +129,10 @@ the requirements.
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 368 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
-| mutants, measured on an earlier tree | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
+| mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
 | protocol models | 519,614 and 835,128 states, no error | no error | `make model` (before the memory manager's control pipeline went to four stages) |
 | CI, `bash .ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`), an earlier tree with 121 test runs | lint 227 s, test 1,657 s, elab 315 s, mutants 591 s: 47 minutes | 60 minutes, ten minutes aimed at | `.ci/run` |
-| CI, `bash .ci/run` on eight cores (`JOBS=8`) with other builds beside it, this tree | lint 235 s, test 728 s (4,823 CPU s), elab 291 s | ten minutes (aim) | `.ci/run` |
+| CI, `bash .ci/run` on eight cores (`JOBS=8`) with other builds beside it, this tree | lint 235 s, test 728 s (4,823 CPU s), elab 291 s, mutants 358 s: 27 minutes, `146 passed, 0 failed` | ten minutes (aim) | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
 the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
