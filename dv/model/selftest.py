@@ -564,6 +564,45 @@ def test_ckks_commands():
           np.abs(ckks.decode(ckks.encode(slots, 2.0 ** 30, n), 2.0 ** 30, n) - slots).max() < 1e-6)
 
 
+def test_bfv_scaling():
+    from lmfmodel import bfv, ckks
+
+    # residue steps of the multiply against round(t d / q0) on the integers, and decryption
+    for n, plain_modulus in ((1024, 97), (2048, 2)):
+        primes = m.ntt_primes(31, n, count=3)
+        roots = [m.primitive_root_2n(q, n) for q in primes]
+        q0 = primes[0]
+        bfv.check_limits(n, primes, plain_modulus)
+        secret = ckks.secret_key(rng, n)
+        plain = [[int(x) for x in rng.integers(0, plain_modulus, n)] for _ in range(2)]
+        pairs = [bfv.encrypt(x, plain_modulus, secret, q0, roots[0], rng) for x in plain]
+        exact = bfv.scale_exact(bfv.tensor_exact(*pairs, q0), plain_modulus, q0)
+        steps = bfv.scale_rns(*pairs, plain_modulus, primes, roots)
+        check(f"BFV scaling N={n} t={plain_modulus} in residues",
+              all(same(x, y) for x, y in zip(exact, steps)))
+        square = ckks.reduce(ckks.square(secret, n), q0)
+        values = (exact[0] + m.negacyclic_mul_ntt(exact[1], ckks.reduce(secret, q0), q0, roots[0])
+                  + m.negacyclic_mul_ntt(exact[2], square, q0, roots[0])) % np.uint64(q0)
+        decoded = [(plain_modulus * v + q0 // 2) // q0 % plain_modulus
+                   for v in ckks.centred([int(x) for x in values], q0)]
+        check(f"BFV product N={n} t={plain_modulus} decrypts",
+              decoded == bfv.plain_product(*plain, plain_modulus))
+
+    # the extreme tensor words: every input coefficient at plus or minus (q0 - 1) / 2
+    n = 1024
+    primes = m.ntt_primes(31, n, count=3)
+    roots = [m.primitive_root_2n(q, n) for q in primes]
+    q0 = primes[0]
+    top = np.full(n, q0 // 2, dtype=np.uint64)
+    bottom = np.full(n, q0 - q0 // 2, dtype=np.uint64)
+    for pairs in (((top, top), (top, top)), ((top, bottom), (bottom, top))):
+        exact = bfv.scale_exact(bfv.tensor_exact(*pairs, q0), 65537, q0)
+        steps = bfv.scale_rns(*pairs, 65537, primes, roots)
+        check("BFV scaling at the tensor bound", all(same(x, y) for x, y in zip(exact, steps)))
+    check("BFV table limbs clear of key switching",
+          len(bfv.conversion_table(primes)) == 16 + 15 * 2)
+
+
 def test_image():
     image = m.HostImage(0x4000_0000, 16 * 1024)
     limb = np.arange(1, 1025, dtype=np.uint64) * 0x01010101 % (1 << 32)
@@ -586,7 +625,7 @@ def main():
     tests = [test_primes, test_arith, test_round_trip, test_direct, test_products,
              test_schoolbook_by_definition, test_automorphisms, test_monomial, test_extraction,
              test_twiddle_tables, test_decompose, test_expansion, test_external_product,
-             test_tfhe_commands, test_pack, test_ckks_commands, test_image]
+             test_tfhe_commands, test_pack, test_ckks_commands, test_bfv_scaling, test_image]
     for test in tests:
         begin = time.time()
         try:

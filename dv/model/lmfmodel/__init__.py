@@ -8,7 +8,7 @@ from .poly import (automorph_coef, automorph_eval, automorph_eval_sources, bitre
 from .primes import (MAX_DEGREE, MIN_DEGREE, check_parameters, is_ntt_friendly,
                      is_primitive_root, ntt_primes, primitive_root_2n)
 from .command import (DESC_EXT_PRODUCT, FAULT, OP, Executor, Expander, Fault, Limb, MicroOp,
-                      ParamSet, Prime, Window, bfv_mod_switch, blind_rotate, cmult, cmux,
+                      ParamSet, Prime, Window, bfv_mod_switch, bfv_mul, blind_rotate, cmult, cmux,
                       ext_product, fence, free, job_begin, job_end, keyswitch, load, lwe_keyswitch,
                       mod_lower, mod_raise, pack_lwe, pack_merge, pack_trace, procedure,
                       record_words, rescale, rotate, sample_extract, shipped_microcode, store, uop,

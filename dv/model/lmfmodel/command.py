@@ -281,6 +281,13 @@ def bfv_mod_switch(h_in, h_out, h_scratch, pairs, key_addr, key_stride, half, se
                      stride0=key_stride, imm0=half, imm1=pairs << 16)
 
 
+def bfv_mul(h_a, h_b, h_out, h_scratch, key_addr, key_stride, table_addr, table_stride,
+            plain_modulus, half, seq=23):
+    return procedure(DESC_CMULT, seq, (h_a, h_b, h_out, h_scratch), addr0=key_addr,
+                     stride0=key_stride, addr1=table_addr, stride1=table_stride,
+                     imm0=plain_modulus, imm1=half)
+
+
 def mod_lower(h_in, h_out, pairs, seq=5):
     return procedure(DESC_MOD_LOWER, seq, (h_in, h_out), imm1=pairs << 16)
 
