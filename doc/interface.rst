@@ -1681,6 +1681,8 @@ address and value, every directory word included, for software to write through 
      - ``ROTATE`` with digits of 2 or 3 primes and as many special primes
    * - 22
      - ``PACK``, LWE samples to RLWE ciphertexts
+   * - 23
+     - ``CMULT`` as the BFV multiply with relinearization, Q of one prime
 
 External product
 ~~~~~~~~~~~~~~~~
@@ -2289,6 +2291,142 @@ round(c / q_l), with q_l the last prime of its level. Over RNS this is exactly t
 ``RESCALE``, so the sequence is that of the rescale section with the same operands, key rows and
 operation table. The plaintext scale floor(Q / t) becomes about floor(Q / (q_l t)), and the noise
 becomes the old noise divided by q_l plus the rounding, at most (1 + ``|s|_1``) / 2 per coefficient.
+
+BFV multiplication
+~~~~~~~~~~~~~~~~~~
+
+A ``CMULT`` descriptor naming sequence 23 multiplies two BFV ciphertexts (c0, c1) and (c0', c1') over
+one prime Q = q0 and relinearizes the product. It is the multiply of Fan and Vercauteren ("Somewhat
+Practical Fully Homomorphic Encryption", section 4). The tensor d0 = c0 c0', d1 = c0 c1' + c1 c0' and
+d2 = c1 c1' is taken on the integers from the centred lifts in ``[-h, h]`` for h = floor(q0 / 2). Each
+coefficient d becomes round(t d / q0), and d2 is then switched from s^2 to s. The result is one limb pair
+over q0 in evaluation form. It decrypts to the negacyclic product of the two plaintexts modulo t while
+its noise stays below floor(q0 / t) / 2.
+
+The job's parameter block lists q0, q1 and q2. q1 and q2 are the auxiliary primes that carry the tensor
+beyond q0, and q1 is also the special prime of the relinearization. Primes after the first three are not
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operand
+     - meaning
+   * - handle bases 0 and 1 (h0, h1)
+     - inputs, one limb pair each (c0 in h, c1 in h + 1), evaluation form, not changed
+   * - handle base 2 (h2)
+     - output limb pair. It must not overlap the inputs or the scratch run.
+   * - handle base 3 (h3)
+     - scratch run of 72 handles, unmapped at the end
+   * - host address 0, stride 0
+     - relinearization key, laid out as the ``KEYSWITCH`` key for one digit with T = 2, so prime 1 at
+       limbs 0 and 1 and prime 0 at limbs 14 and 15
+   * - host address 1, stride 1
+     - conversion table of ``KEYSWITCH`` for q0 with the special prime q1, with the multiply limbs below
+   * - immediate 0
+     - plaintext modulus t
+   * - immediate 1
+     - h = floor(q0 / 2)
+   * - handle bases 4 to 7
+     - not used
+
+The key rows encrypt P g_0 s^2 = q1 s^2 over q0 q1, in evaluation and Montgomery form as for
+``KEYSWITCH``. Unlike the key of sequences 0, 18 and 19 they carry no factor 2^32, because d2 reaches the
+switch without the factor 2^-32 of ``MUL``.
+
+The parameters must satisfy these limits, which the block does not check:
+
+- t is 2 to q0 - 1, so that the rounded part of every word is a residue of q0.
+- q1 q2 is above N q0 + 2. The quotient k = (d - [d]_q0) / q0 of a tensor coefficient is below
+  N q0 / 2 + 1 in magnitude, and it is recovered exactly only inside ``[-H, H]`` for H = floor(q1 q2 / 2).
+- The last scratch handle, h3 + 71, is at most 255.
+
+Two primes of the data organization need not meet the second limit (two primes just above 2^20 and
+N = 65,536 with q0 near 2^31 do not), so software chooses them.
+
+The scaling splits every coefficient as d = [d]_q0 + q0 k, so that round(t d / q0) is
+round(t [d]_q0 / q0) + t k exactly. The first term is ``RDIV`` of the residue with ``IMM`` = t. The
+tensor is also formed modulo q1 and q2 from the lifted inputs, which gives k + H modulo each of them.
+Mixed radix conversion returns k + H = x1 + q1 v with x1 = [k + H]_q1 and v = [(k + H - x1) q1^-1]_q2,
+and both digits are lifted to q0 by ``BCONV``. Relinearization is the ``KEYSWITCH`` sequence for
+dnum = 1, with d2 entering in coefficient form and (d0, d1) added before the final ``MAC`` pair as in
+``CMULT``.
+
+The multiply limbs are constant limbs (every word equal) that depend only on q0, q1 and q2. They sit in
+limbs 2 to 10 of the conversion table, which key switching with T = 2 does not read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - limb n
+     - prime
+     - constant
+   * - 2, 3
+     - q1, q2
+     - -h 2^32
+   * - 4
+     - q1
+     - -q0 H 2^32
+   * - 5
+     - q1
+     - q0^-1
+   * - 6
+     - q2
+     - -q0 H 2^32
+   * - 7
+     - q2
+     - -q0^-1 2^32
+   * - 8
+     - q2
+     - -q1^-1
+   * - 9
+     - q0
+     - -H q1^-1 2^32
+   * - 10
+     - q0
+     - q1 2^32
+
+The sequence emits 129 micro-operations. S stands for the scratch base h3, and p takes the values 1
+and 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - micro-operations
+     - operands
+   * - ``MUL``, ``MUL``, ``MAC``, ``MUL``
+     - tensor modulo q0 into S + 40 to S + 42
+   * - ``NTT_INV``, ``SMUL``
+     - S + 40 (``CNT`` 2), ``CNST`` 2^64 mod q0, which leaves [d]_q0 in coefficient form
+   * - ``NTT_INV`` twice, ``SADD``
+     - the four input limbs into S + 43 to S + 46 as c + h, ``CNST`` immediate 1
+   * - for q_p: ``KEY_LOAD``, ``BCONV`` four times
+     - table limb p + 1 into S + 47, then the inputs lifted into S + 48 to S + 51 as c 2^32
+   * - and ``NTT_FWD``, ``MUL``, ``MUL``, ``MAC``, ``MUL``, ``NTT_INV``, ``FREE``
+     - tensor d 2^32 modulo q_p into S + 49 + 3p to S + 51 + 3p, coefficient form
+   * - ``FREE``, ``KEY_LOAD`` three times
+     - table limbs 4 to 10 into S + 58 to S + 64
+   * - for each d: ``BCONV``, ``SUB``, ``MUL``
+     - x1 = [k + H]_q1 in S + 65
+   * - and ``BCONV``, ``SUB``, ``MUL``, ``BCONV``, ``MUL``
+     - v in S + 66
+   * - and ``BCONV``, ``MUL``, ``BCONV``, ``SMUL``
+     - t k modulo q0 in S + 67, ``SMUL`` with ``CNST`` immediate 0
+   * - and ``RDIV``, ``ADD``, ``FREE`` four times
+     - round(t [d]_q0 / q0) in S + 68, the sum into S + 69 to S + 71
+   * - ``FREE``, ``NTT_FWD``
+     - d0 and d1 back to evaluation form
+   * - for row r = 0 and 1 (prime 1 - r): ``KEY_LOAD`` twice, ``SUB``, ``BCONV``, ``MUL``,
+       ``NTT_FWD``, ``MUL`` twice
+     - key products of d2 into S + 21 + 14r and S + 22 + 14r, as in ``KEYSWITCH``
+   * - ``FREE``, then ModDown
+     - as the ``KEYSWITCH`` operations from the special prime onwards, with ``ADD`` of S + 69 and
+       S + 70 to S + 11 (``CNT`` 1) before the ``MAC`` pair into h2
+   * - ``FREE`` four times
+     - the scratch run
+
+With the inputs and the output the command holds at most 28 limbs at once. It streams 4 key limbs and 14
+table limbs and transforms 29 limbs.
 
 Modulus raising
 ~~~~~~~~~~~~~~~
