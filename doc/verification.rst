@@ -437,6 +437,14 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        sequence 14 in place, FREE of the dropped pair, STORE. The model's result equals round(c / q)
        done on the integers and decrypts to the plaintext.
      - Verilator
+   * - ``top_bfv_mul_1024``, ``top_bfv_mul_4096``
+     - 16, 2,048
+     - LOAD of two BFV ciphertexts over one prime with plaintext modulus 97 (N = 1,024) or 17
+       (N = 4,096), ``CMULT`` through sequence 23, FREE of the inputs, STORE. The model's result
+       equals round(t d / q0) of the tensor done with exact fractions followed by the key switch of
+       d2 on the integers, lies within 1 of round(c / P) after that switch, and decrypts to the
+       product of the plaintexts modulo t.
+     - Verilator
    * - ``top_keyswitch_1024``, ``top_keyswitch_4096``
      - 16, 2,048
      - LOAD of a random d over 3 primes (N = 1,024) or 2 primes (N = 4,096), ``KEYSWITCH`` with
