@@ -2297,7 +2297,7 @@ BFV multiplication
 
 A ``CMULT`` descriptor naming sequence 23 multiplies two BFV ciphertexts (c0, c1) and (c0', c1') over
 one prime Q = q0 and relinearizes the product. It is the multiply of Fan and Vercauteren ("Somewhat
-Practical Fully Homomorphic Encryption", section 4). The tensor d0 = c0 c0', d1 = c0 c1' + c1 c0' and
+Practical Fully Homomorphic Encryption"). The tensor d0 = c0 c0', d1 = c0 c1' + c1 c0' and
 d2 = c1 c1' is taken on the integers from the centred lifts in ``[-h, h]`` for h = floor(q0 / 2). Each
 coefficient d becomes round(t d / q0), and d2 is then switched from s^2 to s. The result is one limb pair
 over q0 in evaluation form. It decrypts to the negacyclic product of the two plaintexts modulo t while
@@ -2334,15 +2334,16 @@ The key rows encrypt P g_0 s^2 = q1 s^2 over q0 q1, in evaluation and Montgomery
 ``KEYSWITCH``. Unlike the key of sequences 0, 18 and 19 they carry no factor 2^32, because d2 reaches the
 switch without the factor 2^-32 of ``MUL``.
 
-The parameters must satisfy these limits, which the block does not check:
+The parameters must meet two limits that the block does not check:
 
 - t is 2 to q0 - 1, so that the rounded part of every word is a residue of q0.
 - q1 q2 is above N q0 + 2. The quotient k = (d - [d]_q0) / q0 of a tensor coefficient is below
   N q0 / 2 + 1 in magnitude, and it is recovered exactly only inside ``[-H, H]`` for H = floor(q1 q2 / 2).
-- The last scratch handle, h3 + 71, is at most 255.
 
-Two primes of the data organization need not meet the second limit (two primes just above 2^20 and
-N = 65,536 with q0 near 2^31 do not), so software chooses them.
+Not every pair of primes of the data organization meets the second limit. Two primes just above 2^20
+do not, for example, at N = 65,536 with q0 near 2^31. The last scratch handle, h3 + 71, must be at
+most 255. A parameter block with fewer than three primes faults with ``LMF_FAULT_PARAM`` at the first
+operation on a missing prime.
 
 The scaling splits every coefficient as d = [d]_q0 + q0 k, so that round(t d / q0) is
 round(t [d]_q0 / q0) + t k exactly. The first term is ``RDIV`` of the residue with ``IMM`` = t. The
