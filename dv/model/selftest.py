@@ -602,6 +602,53 @@ def test_bfv_scaling():
     check("BFV table limbs clear of key switching",
           len(bfv.conversion_table(primes)) == 16 + 15 * 2)
 
+    # sequence 23 through the executor, against the exact scaling and the integer key switch
+    from lmfmodel.arith import to_mont
+    from lmfmodel.twiddle import intt_from_table, ntt_from_table
+    from lmfmodel.twiddle import twiddle_table as compact
+
+    lanes, plain_modulus = 16, 97
+    params = m.ParamSet(10, [m.Prime(q, psi) for q, psi in zip(primes, roots)])
+    tables = [(compact(q, n, psi, lanes), compact(q, n, psi, lanes, True))
+              for q, psi in zip(primes, roots)]
+    key = m.HostImage(0, 1 << 21)
+    for i, prime in enumerate(params.primes):
+        prime.tw_fwd, prime.tw_inv = 0x100000 + 0x8000 * i, 0x104000 + 0x8000 * i
+        key.write_words(prime.tw_fwd, tables[i][0])
+        key.write_words(prime.tw_inv, tables[i][1])
+    secret = ckks.secret_key(rng, n)
+    rows = ckks.switching_key(ckks.square(secret, n), secret, primes[:2], roots[:2], rng, 1, 1)
+    for index, (t, limb) in ckks.key_slots(rows, 2).items():
+        key.write_words(0x10000 + index * 4096,
+                        to_mont(ntt_from_table(limb, primes[t], tables[t][0], lanes), primes[t]))
+    for index, value in enumerate(bfv.conversion_table(primes)):
+        key.write_words(0x80000 + index * 4096, np.full(n, value, dtype=np.uint64))
+    plain = [[int(x) for x in rng.integers(0, plain_modulus, n)] for _ in range(2)]
+    pairs = [bfv.encrypt(x, plain_modulus, secret, q0, roots[0], rng) for x in plain]
+    executor = m.Executor(lanes, m.HostImage(0, 1 << 20), key)
+    for base, pair in zip((2, 10), pairs):
+        for poly in range(2):
+            values = ntt_from_table(pair[poly], q0, tables[0][0], lanes)
+            executor.handles[base + poly] = m.Limb(values, 10, 0)
+    window = m.Window(0, 1 << 47)
+    ops = m.Expander(m.shipped_microcode(), lanes).expand(
+        m.bfv_mul(2, 10, 20, 40, 0x10000, 4096, 0x80000, 4096, plain_modulus, q0 // 2), params,
+        window, window)
+    check("BFV multiply emits 129 micro-operations", len(ops) == 129)
+    for op in ops:
+        executor.run(op)
+    seen = [intt_from_table(executor.handles[20 + poly].values, q0, tables[0][1], lanes)
+            for poly in range(2)]
+    scaled = bfv.scale_exact(bfv.tensor_exact(*pairs, q0), plain_modulus, q0)
+    switched, _ = ckks.switch_exact([scaled[2]], rows, primes[:2], roots[:2], 1)
+    check("BFV multiply equals exact scaling and key switching",
+          all(same(seen[poly], (switched[0][poly] + scaled[poly]) % np.uint64(q0))
+              for poly in range(2)))
+    check("BFV multiply decrypts", bfv.decrypt(seen, secret, q0, roots[0], plain_modulus) ==
+          bfv.plain_product(*plain, plain_modulus))
+    check("BFV multiply leaves only its inputs and output",
+          sorted(executor.handles) == [2, 3, 10, 11, 20, 21])
+
 
 def test_image():
     image = m.HostImage(0x4000_0000, 16 * 1024)
