@@ -564,6 +564,92 @@ def test_ckks_commands():
           np.abs(ckks.decode(ckks.encode(slots, 2.0 ** 30, n), 2.0 ** 30, n) - slots).max() < 1e-6)
 
 
+def test_bfv_scaling():
+    from lmfmodel import bfv, ckks
+
+    # residue steps of the multiply against round(t d / q0) on the integers, and decryption
+    for n, plain_modulus in ((1024, 97), (2048, 2)):
+        primes = m.ntt_primes(31, n, count=3)
+        roots = [m.primitive_root_2n(q, n) for q in primes]
+        q0 = primes[0]
+        bfv.check_limits(n, primes, plain_modulus)
+        secret = ckks.secret_key(rng, n)
+        plain = [[int(x) for x in rng.integers(0, plain_modulus, n)] for _ in range(2)]
+        pairs = [bfv.encrypt(x, plain_modulus, secret, q0, roots[0], rng) for x in plain]
+        exact = bfv.scale_exact(bfv.tensor_exact(*pairs, q0), plain_modulus, q0)
+        steps = bfv.scale_rns(*pairs, plain_modulus, primes, roots)
+        check(f"BFV scaling N={n} t={plain_modulus} in residues",
+              all(same(x, y) for x, y in zip(exact, steps)))
+        square = ckks.reduce(ckks.square(secret, n), q0)
+        values = (exact[0] + m.negacyclic_mul_ntt(exact[1], ckks.reduce(secret, q0), q0, roots[0])
+                  + m.negacyclic_mul_ntt(exact[2], square, q0, roots[0])) % np.uint64(q0)
+        decoded = [(plain_modulus * v + q0 // 2) // q0 % plain_modulus
+                   for v in ckks.centred([int(x) for x in values], q0)]
+        check(f"BFV product N={n} t={plain_modulus} decrypts",
+              decoded == bfv.plain_product(*plain, plain_modulus))
+
+    # the extreme tensor words: every input coefficient at plus or minus (q0 - 1) / 2
+    n = 1024
+    primes = m.ntt_primes(31, n, count=3)
+    roots = [m.primitive_root_2n(q, n) for q in primes]
+    q0 = primes[0]
+    top = np.full(n, q0 // 2, dtype=np.uint64)
+    bottom = np.full(n, q0 - q0 // 2, dtype=np.uint64)
+    for pairs in (((top, top), (top, top)), ((top, bottom), (bottom, top))):
+        exact = bfv.scale_exact(bfv.tensor_exact(*pairs, q0), 65537, q0)
+        steps = bfv.scale_rns(*pairs, 65537, primes, roots)
+        check("BFV scaling at the tensor bound", all(same(x, y) for x, y in zip(exact, steps)))
+    check("BFV table limbs clear of key switching",
+          len(bfv.conversion_table(primes)) == 16 + 15 * 2)
+
+    # sequence 23 through the executor, against the exact scaling and the integer key switch
+    from lmfmodel.arith import to_mont
+    from lmfmodel.twiddle import intt_from_table, ntt_from_table
+    from lmfmodel.twiddle import twiddle_table as compact
+
+    lanes, plain_modulus = 16, 97
+    params = m.ParamSet(10, [m.Prime(q, psi) for q, psi in zip(primes, roots)])
+    tables = [(compact(q, n, psi, lanes), compact(q, n, psi, lanes, True))
+              for q, psi in zip(primes, roots)]
+    key = m.HostImage(0, 1 << 21)
+    for i, prime in enumerate(params.primes):
+        prime.tw_fwd, prime.tw_inv = 0x100000 + 0x8000 * i, 0x104000 + 0x8000 * i
+        key.write_words(prime.tw_fwd, tables[i][0])
+        key.write_words(prime.tw_inv, tables[i][1])
+    secret = ckks.secret_key(rng, n)
+    rows = ckks.switching_key(ckks.square(secret, n), secret, primes[:2], roots[:2], rng, 1, 1)
+    for index, (t, limb) in ckks.key_slots(rows, 2).items():
+        key.write_words(0x10000 + index * 4096,
+                        to_mont(ntt_from_table(limb, primes[t], tables[t][0], lanes), primes[t]))
+    for index, value in enumerate(bfv.conversion_table(primes)):
+        key.write_words(0x80000 + index * 4096, np.full(n, value, dtype=np.uint64))
+    plain = [[int(x) for x in rng.integers(0, plain_modulus, n)] for _ in range(2)]
+    pairs = [bfv.encrypt(x, plain_modulus, secret, q0, roots[0], rng) for x in plain]
+    executor = m.Executor(lanes, m.HostImage(0, 1 << 20), key)
+    for base, pair in zip((2, 10), pairs):
+        for poly in range(2):
+            values = ntt_from_table(pair[poly], q0, tables[0][0], lanes)
+            executor.handles[base + poly] = m.Limb(values, 10, 0)
+    window = m.Window(0, 1 << 47)
+    ops = m.Expander(m.shipped_microcode(), lanes).expand(
+        m.bfv_mul(2, 10, 20, 40, 0x10000, 4096, 0x80000, 4096, plain_modulus, q0 // 2), params,
+        window, window)
+    check("BFV multiply emits 129 micro-operations", len(ops) == 129)
+    for op in ops:
+        executor.run(op)
+    seen = [intt_from_table(executor.handles[20 + poly].values, q0, tables[0][1], lanes)
+            for poly in range(2)]
+    scaled = bfv.scale_exact(bfv.tensor_exact(*pairs, q0), plain_modulus, q0)
+    switched, _ = ckks.switch_exact([scaled[2]], rows, primes[:2], roots[:2], 1)
+    check("BFV multiply equals exact scaling and key switching",
+          all(same(seen[poly], (switched[0][poly] + scaled[poly]) % np.uint64(q0))
+              for poly in range(2)))
+    check("BFV multiply decrypts", bfv.decrypt(seen, secret, q0, roots[0], plain_modulus) ==
+          bfv.plain_product(*plain, plain_modulus))
+    check("BFV multiply leaves only its inputs and output",
+          sorted(executor.handles) == [2, 3, 10, 11, 20, 21])
+
+
 def test_image():
     image = m.HostImage(0x4000_0000, 16 * 1024)
     limb = np.arange(1, 1025, dtype=np.uint64) * 0x01010101 % (1 << 32)
@@ -586,7 +672,7 @@ def main():
     tests = [test_primes, test_arith, test_round_trip, test_direct, test_products,
              test_schoolbook_by_definition, test_automorphisms, test_monomial, test_extraction,
              test_twiddle_tables, test_decompose, test_expansion, test_external_product,
-             test_tfhe_commands, test_pack, test_ckks_commands, test_image]
+             test_tfhe_commands, test_pack, test_ckks_commands, test_bfv_scaling, test_image]
     for test in tests:
         begin = time.time()
         try:
