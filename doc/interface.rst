@@ -1640,8 +1640,8 @@ address and value, every directory word included, for software to write through 
    * - ``SEQ``
      - command
    * - 0
-     - ``CMULT``, CKKS or BFV tensor product with relinearization, digits of one prime and one
-       special prime
+     - ``CMULT``, CKKS tensor product with relinearization, digits of one prime and one special
+       prime
    * - 1
      - ``ROTATE``, automorphism X to X^k with key switching, digits of one prime and one special
        prime
