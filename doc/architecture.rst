@@ -280,6 +280,35 @@ expects ``ST_RESIDUE`` and is then reissued with ``iss_retry`` and checked again
 The short lists that Icarus runs for ``mau`` and ``scale`` keep one bit position of each target.
 The ``ntt`` short list has none of these cases, so they run in Verilator only.
 
+MAU streams
+-----------
+
+The MAU has four scratchpad streams: ``SRC0``, ``SRC1`` and ``SRC2`` reads on ``SPM_P_MAU_RD0`` to
+``RD2`` and the ``DST`` write on ``SPM_P_MAU_WR``. A read stream raises a row only while it holds a
+credit (``READ_DEPTH`` = 8 rows of buffer), and the write stream only while a result row of its
+operation is queued. Before a stream raises a row it claims that row's bank in ``lmf_mau_banks``, so
+the unit's own requests never meet on a bank. The claims are made in this order:
+
+1. every request that the scratchpad held off, since it keeps its bank
+2. the write stream
+3. the read streams in operand order
+
+A stream that finds its bank claimed waits one cycle and thereby slips by one row against the
+streams ahead of it. After a few slips the streams of a product run one row per cycle each on
+different banks, skewed as the bank mapping intends, whatever phase they started in.
+
+The write claims ahead of the reads because the two kinds of stall cost differently. A read that
+slips only holds one more row in its buffer for a cycle. A write that slips holds one more row in
+the 16-row result queue, and once that queue is full the lanes stop. With the reads first, a write
+stream that began a product late (its destination translation allocates pages) could settle one
+bank behind ``SRC1`` with the result queue full, lose its bank once per page, and stall the whole
+unit one cycle in five. That happened from the second of several back-to-back products on.
+
+The ``mau`` unit test covers this with nine back-to-back products of 256-row limbs, destination
+translations of 14 cycles and source translations of 4, and holds the last eight to 284 cycles
+each. They take 274 cycles each in Verilator and in Icarus. With the reads claiming first, the
+Icarus list took 332 and failed.
+
 Words read ahead of a stream
 ----------------------------
 

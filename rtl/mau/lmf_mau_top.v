@@ -421,7 +421,8 @@ module lmf_mau_top #(
   );
 
   lmf_mau_banks #(
-      .STREAMS(STREAMS)
+      .STREAMS(STREAMS),
+      .DRAIN  (WRITER)
   ) u_banks (
       .held     (held),
       .held_bank(req_bank),

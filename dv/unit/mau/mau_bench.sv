@@ -31,6 +31,8 @@ module mau_bench #(
   localparam C_IDLE = 12;
   localparam C_TIMING = 13;
   localparam C_UPSET = 14;
+  localparam C_XFIXED = 15;
+  localparam C_RATE = 16;
 
   // upset targets: fields of the next micro-operation, then registers of the running slot
   localparam U_UOP_Q = 0;
@@ -136,6 +138,8 @@ module mau_bench #(
   integer rd_stall_pct = 20;
   integer wr_stall_pct = 20;
   integer xlt_max = 6;
+  integer xlt_fixed = 0;  // source translation latency in cycles, random when zero
+  integer xlt_fixed_dst = 0;  // the same for destination translations
   integer errors = 0;
   integer cycle = 0;
   integer self_conflicts = 0;
@@ -289,7 +293,7 @@ module mau_bench #(
   integer xlt_last_due = 0;
 
   always @(negedge clk) begin
-    xlt_req_ready <= rst_n && (($urandom % 8) != 0 || xlt_max <= 4);
+    xlt_req_ready <= rst_n && (($urandom % 8) != 0 || xlt_max <= 4 || xlt_fixed != 0);
   end
 
   always @(posedge clk) begin
@@ -333,6 +337,9 @@ module mau_bench #(
       if (xlt_req_valid && xlt_req_ready) begin
         due = cycle + 1 + ($urandom % xlt_max);
         if (xlt_max <= 4) due = cycle + xlt_max - 1;
+        if (xlt_fixed != 0) begin
+          due = cycle + ((xlt_req_opnd == `LMF_OPND_DST) ? xlt_fixed_dst : xlt_fixed);
+        end
         if (due <= xlt_last_due) due = xlt_last_due + 1;
         xlt_last_due = due;
         xlt_queue[xlt_tail%XLT_DEPTH] = {xlt_req_tag, xlt_req_opnd, xlt_req_limb, xlt_req_block};
@@ -683,6 +690,21 @@ module mau_bench #(
         C_UPSET: begin
           count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
           upset(field[0], field[1], field[2]);
+        end
+        C_XFIXED: begin
+          count = $fscanf(fd, "%d %d", field[0], field[1]);
+          xlt_fixed = field[0];
+          xlt_fixed_dst = field[1];
+        end
+        C_RATE: begin
+          count = $fscanf(fd, "%d %d %d %d", field[0], field[1], field[2], field[3]);
+          field[4] = done_cycle[field[1]] - done_cycle[field[0]];
+          $display("MAU back-to-back products: %0d cycles for %0d, %0d.%02d each", field[4],
+                   field[2], field[4] / field[2], (field[4] * 100 / field[2]) % 100);
+          if (field[4] > field[2] * field[3]) begin
+            $display("FAIL above %0d cycles per product", field[3]);
+            errors = errors + 1;
+          end
         end
         C_END: ;
         default: begin

@@ -11,7 +11,7 @@ POISON = 1 << 32
 
 # script commands, as numbered in mau_bench.sv
 C_END, C_PAGES, C_LOAD, C_ISSUE, C_WAIT, C_CHECK, C_KILL, C_FAULT = range(8)
-C_WRERR, C_XERR, C_RESET, C_STALL, C_IDLE, C_TIMING, C_UPSET = range(8, 15)
+C_WRERR, C_XERR, C_RESET, C_STALL, C_IDLE, C_TIMING, C_UPSET, C_XFIXED, C_RATE = range(8, 17)
 
 # upset targets of C_UPSET, as numbered in mau_bench.sv
 U_UOP_Q, U_UOP_CNST, U_Q, U_Q_RES, U_CNST, U_CNST_RES = range(6)
@@ -400,7 +400,26 @@ def unit_script(outdir, name, full):
     s.run("MUL", p, logn, 173, 5, 6, cnt=1 if full else 0)
 
     broadcast_cases(s, p, logn, full)
+    rate_case(s, p)
     s.save()
+
+
+def rate_case(s, p):
+    """Nine products of two 256-row limbs back to back, the last eight timed from the first one's
+    completion. Destination translations take 14 cycles against 4 for sources, as when the memory
+    manager allocates pages, so the write stream starts every product well behind the reads."""
+    logn = 8 + LANES.bit_length() - 1
+    s.emit(C_STALL, 0, 0, 4)
+    s.emit(C_XFIXED, 4, 14)
+    s.load(28, logn, s.random_limb(logn, p.q))
+    s.load(30, logn, s.random_limb(logn, p.q))
+    s.model("MUL", p, logn, 72, 28, 30)
+    tags = [s.issue("MUL", p, logn, 72, 28, 30) for _ in range(9)]
+    for tag in tags:
+        s.emit(C_WAIT, tag, ST_CLEAN)
+    s.emit(C_RATE, tags[0], tags[-1], len(tags) - 1, 284)
+    s.check(72)
+    s.emit(C_XFIXED, 0, 0)
 
 
 def broadcast_cases(s, p, logn, full):
