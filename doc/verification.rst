@@ -302,19 +302,56 @@ machine was too loaded for it to finish in time.
      - measured
      - limit
    * - ``mul_4096``
-     - 325.25 cycles per product
+     - 274.12 cycles per product
      - 284
    * - ``mul_4096_latency``
      - 296 cycles
      - none
 
-Eight back-to-back products take longer each than a single product does alone, so the proxy fails and
-is listed in ``dv/known_failing.txt``. The proxy gave the same figures in Verilator and Icarus. A
-trace of the MAU's scratchpad ports shows why. The first product reads and writes its 256 rows
-without a gap. From the second product on, both read streams and the write stream idle together one
-cycle in five, which is one cycle per page of 4 rows, so a product takes about 329 cycles from one
-completion to the next. The scratchpad never held off a MAU request in that trace, so the gap
-comes from the MAU's own stream gating. The cause has not been found.
+Both figures come from Verilator, run with
+``taskset -c 2-7 dv/scripts/run_all.sh build/fix dv/top/top_contain_watchdog dv/top/top_mul_rate``.
+
+Before the MAU's write stream claimed its bank ahead of the reads, the proxy measured 325.25 cycles
+per product in Verilator and Icarus. The first product streamed its 256 rows without a gap, and from
+the second product on every MAU stream idled one cycle per page of 4 rows. The write stream started
+each product behind its destination translation, settled one bank behind the ``SRC1`` read and lost
+its bank once per page, with the result queue full. The MAU streams section of the
+microarchitecture describes the claim order that removed the gap.
+
+The change also moves ``top_contain_watchdog`` by a few cycles, and its last job then overruns the
+800-cycle budget at the default data memory seed. We traced that job with and without the change.
+The MAU is idle during it, and every cycle that differs is memory latency, because the earlier shift
+changes the random draws of the data memory model. The job consists of two dependent parameter reads,
+a LOAD and a STORE, each waiting for at least one random round trip of 8 to 160 cycles. The parts
+that do not wait on memory took the same cycles in both runs, within one cycle (the STORE, for
+example, raises its first write address 53 cycles after its issue in both).
+
+.. list-table:: Last victim job of ``top_contain_watchdog`` (cycles from admission)
+   :header-rows: 1
+
+   * - part
+     - without the change
+     - with the change
+   * - header beat read
+     - 73
+     - 114
+   * - prime beat read
+     - 110
+     - 73
+   * - LOAD, first address to last data
+     - 158
+     - 192
+   * - STORE, issue to last write response
+     - 273
+     - 344
+   * - total
+     - 728 (JOB_END)
+     - 804 (watchdog expiry)
+
+The design without the change also overruns the budget at other data memory seeds. Over
+``+data_seed=1`` to ``16``, seeds 5, 6 and 15 expire without it and seeds 4, 5, 6, 11 and 15 with
+it. Seed 11 is the default. At 12 of the 16 seeds both designs give the same record, and of the
+other four the change makes two jobs overrun, one faster and one slower within the budget.
 
 Tests
 -----
