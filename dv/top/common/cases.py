@@ -213,6 +213,11 @@ def containment_case(outdir, cause, seed):
     bench.compare([(survivor_out + 2 * limb, limb)])
 
     # VICTIM WORKS AGAIN
+    # The job is four dependent memory round trips of up to 160 cycles each behind random
+    # backpressure, so the watchdog case gives it a budget of its own instead of the 800 cycles
+    # sized to expire in the transform chain.
+    if cause == "watchdog":
+        bench.write(victim.reg("WDOG_BUDGET"), 4000)
     victim.begin(0x102, victim_params)
     victim.add(cmd.load(0, victim_in, logn))
     victim.add(cmd.store(0, follow_out, logn))
