@@ -197,6 +197,13 @@ fails for any value that does not belong to q. The MAU uses only the high word o
 decomposition base and level count of the scaling unit are copies of ``IMM`` bits, so they are
 compared with the ``IMM`` register, and the window width with their product.
 
+The sign and page index that the staging step of ``AUTO_COEF`` attaches to each word cross the
+permutation unit's lane network and rotator beside the word, outside its residue. They carry an
+even parity bit formed in the staging step and checked where they enter the negating subtractor, so
+an upset on the way fails the operation with ``ST_RESIDUE``. From there they ride in the
+subtractors' meta fields under their parity. Other operations leave these fields zero and do not
+read them.
+
 Poison
 ~~~~~~
 
@@ -257,6 +264,9 @@ expects ``ST_RESIDUE`` and is then reissued with ``iss_retry`` and checked again
        SMUL and SADD at several bit positions; a poisoned source word whose poison bit is lost at the
        read port (``ST_RESIDUE``), then read poisoned on the reissue (``ST_UNCORR``, result poisoned);
        the poison bit of the adder's meta register set in one lane (``ST_RESIDUE``, then clean)
+   * - ``perm``
+     - a page, sign or parity bit of one lane's tag flipped in the lane network's output register
+       during ``AUTO_COEF`` (``ST_RESIDUE``, then clean)
    * - ``ntt``
      - Q and CNST of the micro-operation, the slot's q, N^-1 and both carried residues, forward for
        q and inverse for N^-1; one twiddle word flipped after the streamer's decoder in two beats

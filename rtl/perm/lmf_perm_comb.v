@@ -51,6 +51,7 @@ module lmf_perm_comb #(
   reg  [  META_W-1:0] row_meta_reg  [0:2];
   reg                 emit_reg;
   reg                 err_reg;
+  reg  [   LANES-1:0] tag_bad_reg;
 
   wire                emit;
   wire [   LANES-1:0] below;
@@ -82,7 +83,7 @@ module lmf_perm_comb #(
       wire [       LANE_W-1:0] word = lower ? prev_reg[lane*LANE_W+:LANE_W]
                                             : in_lanes[lane*LANE_W+:LANE_W];
       wire [TAG_W-1:0] tag = in_side[lane*TAG_W+:TAG_W];
-      wire neg = op_coef ? tag[TAG_W-1] : (lower ? prev_neg_reg : in_meta[M_NEG]);
+      wire neg = op_coef ? tag[TAG_W-2] : (lower ? prev_neg_reg : in_meta[M_NEG]);
       reg [WORD_W-1:0] a_reg;
       reg [RES_W-1:0] a_res_reg;
       reg [WORD_W-1:0] b_reg;
@@ -159,7 +160,15 @@ module lmf_perm_comb #(
         second_meta[SECOND_META_W-1], second_res, second_result
       };
       assign out_pidx[lane*PIDX_W+:PIDX_W] = second_meta[PIDX_W-1:0];
-      assign lane_err[lane] = first_err || second_err;
+      // TAG PARITY
+      // The sign and page of an AUTO_COEF word cross the network and the rotator without a
+      // residue, so a parity bit rides with them and is checked where they enter the subtractor.
+      always @(posedge clk) begin
+        if (!rst_n) tag_bad_reg[lane] <= 1'b0;
+        else tag_bad_reg[lane] <= emit && op_coef && (^tag);
+      end
+
+      assign lane_err[lane] = first_err || second_err || tag_bad_reg[lane];
     end
   endgenerate
 

@@ -162,6 +162,7 @@ module lmf_perm_stage #(
       wire [       1:0] slot = op_k_three ? beta - select_bank_reg : select_bank_reg - beta;
       wire [ IDX_W-1:0] target = x_reg + op_row_steps[slot*IDX_W+:IDX_W];
       wire [PIDX_W-1:0] page_left = target[IDX_W-2:LANE_LOG+2];
+      wire [PIDX_W-1:0] page = page_left >> op_shift;
       wire [LANE_W-1:0] source = staged[{select_group_reg, slot}][lane*LANE_W+:LANE_W];
 
       always @(posedge clk) begin
@@ -176,7 +177,9 @@ module lmf_perm_stage #(
         end
       end
 
-      assign selected[lane*SLOT_W+:SLOT_W] = {target[IDX_W-1], page_left >> op_shift, source};
+      assign selected[lane*SLOT_W+:SLOT_W] = {
+        ^{target[IDX_W-1], page}, target[IDX_W-1], page, source
+      };
     end
   endgenerate
 

@@ -380,6 +380,8 @@ module perm_bench #(
   integer upset_point;
   integer upset_delay;
   integer net_fault_from = -1;
+  integer tag_fault_from = -1;
+  integer tag_fault_bit;
 
   genvar upset_index;
   generate
@@ -432,6 +434,18 @@ module perm_bench #(
     if (net_fault_from >= 0 && cycle == net_fault_from + 40) begin
       release dut.net_lanes[3];
       net_fault_from = -1;
+    end
+  end
+
+  // A tag upset flips one sign, page or parity bit of a lane in the network's output register, on
+  // the first live AUTO_COEF row after its delay.
+  localparam SLOT_W = `LMF_LANE_W + `LMF_PERM_TAG_W(LANES);
+
+  always @(posedge clk) begin
+    #1;
+    if (tag_fault_from >= 0 && cycle >= tag_fault_from && dut.u_net.valid_reg && dut.op_coef) begin
+      dut.u_net.lanes_reg[tag_fault_bit] = !dut.u_net.lanes_reg[tag_fault_bit];
+      tag_fault_from = -1;
     end
   end
 
@@ -706,6 +720,10 @@ module perm_bench #(
             2: wr_fault_at = wr_count + field[1];
             3: xlt_fault_at = xlt_answers + xlt_count + field[1];
             4: net_fault_from = cycle + field[1];
+            5: begin
+              tag_fault_from = cycle + field[1];
+              tag_fault_bit  = field[2] * SLOT_W + `LMF_LANE_W + field[3];
+            end
             default: ;
           endcase
         end

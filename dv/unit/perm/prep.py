@@ -19,7 +19,7 @@ POISON, CHECKPOISON, COUNT, CLEARCOUNT, STALL, RESET, TIME, FILL = 8, 9, 10, 11,
 SUM, CORRUPT, ALLPOISON = 16, 17, 18
 
 # Fault kinds.
-FAULT_LANE, FAULT_WRITE, FAULT_XLT, FAULT_NET = 1, 2, 3, 4
+FAULT_LANE, FAULT_WRITE, FAULT_XLT, FAULT_NET, FAULT_TAG = 1, 2, 3, 4, 5
 
 SRC_BASE = 0
 DST_BASE = 1024
@@ -231,10 +231,14 @@ def faults(script, rng, n, brief=False):
         if opcode == MONO_SUB:
             script.add(CHECKPOISON, DST_BASE, script.pages(n), word)
 
-    # residue failures in both subtractors, the write port and the network; each reissued clean
+    # residue failures in both subtractors, the write port and the network, and the tag parity
+    # (lane, then bit 2 of the page, the sign and the parity bit); each reissued clean
+    pidx_w = 16 - (script.lanes.bit_length() - 1) - 2
     injections = [(FAULT_LANE, (20, 3, 0, 40)), (FAULT_LANE, (30, 7, 1, 40)),
                   (FAULT_LANE, (25, 11, 0, 0)), (FAULT_LANE, (25, 2, 1, 5)),
-                  (FAULT_WRITE, (9, 0, 0, 0)), (FAULT_NET, (18, 0, 0, 0))]
+                  (FAULT_WRITE, (9, 0, 0, 0)), (FAULT_NET, (18, 0, 0, 0)),
+                  (FAULT_TAG, (6, 5, 2, 0)), (FAULT_TAG, (6, 9, pidx_w, 0)),
+                  (FAULT_TAG, (6, 14, pidx_w + 1, 0))]
     for kind, arguments in injections[1:] if brief else injections:
         opcode = MONO_SUB if kind == FAULT_LANE and arguments[2] == 1 else AUTO_COEF
         imm = rng.randrange(2 * n) if opcode == MONO_SUB else 2 * rng.randrange(n) + 1
