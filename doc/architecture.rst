@@ -200,8 +200,10 @@ compared with the ``IMM`` register, and the window width with their product.
 The sign and page index that the staging step of ``AUTO_COEF`` attaches to each word cross the
 permutation unit's lane network and rotator beside the word, outside its residue. They carry an
 even parity bit formed in the staging step and checked where they enter the negating subtractor, so
-an upset on the way fails the operation with ``ST_RESIDUE``. From there they ride in the
-subtractors' meta fields under their parity. Other operations leave these fields zero and do not
+an upset on the way fails the operation with ``ST_RESIDUE``. A flipped page bit can name a page
+outside the destination, so a lane whose tag fails is also left out of the row's write enables, and
+its word is written by the reissue. From the check on, the page index and the drop flag ride in the
+subtractors' meta fields, which have no check. Other operations leave these fields zero and do not
 read them.
 
 Poison

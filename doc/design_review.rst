@@ -200,10 +200,12 @@ from an independent review. Where the covering test has not landed or fails, the
      - The sign and page tags of ``AUTO_COEF`` words cross the lane network and rotator with no check, so
        one upset negates a coefficient or writes it to another page.
      - medium
-     - Not fixed. An even parity on the tags, checked where they enter the subtractor, was tried and
-       taken out, because the failing lane still wrote its word to a page outside the destination
-       (``perm_full`` at 256 lanes). The write of a lane with a bad tag must be dropped as well.
-     - None yet.
+     - An even parity on the tags, formed in the staging step and checked where they enter the
+       negating subtractor, fails the operation with ``ST_RESIDUE``. The failing lane is left out of
+       the row's write enables, because its page index may name a page outside the destination.
+     - Tag upsets (a page bit, the sign, the parity bit) in ``dv/unit/perm`` and ``dv/unit/perm_full``,
+       where a page bit at 256 lanes names a page outside the destination. The bench counts the rows
+       written with a dropped lane.
    * - R3-6
      - A faulted context holds 1,900 of 2,048 pages while the other fifteen contexts run. Their retire
        rate must not drop by more than 1 % across the release.

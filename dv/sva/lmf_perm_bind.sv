@@ -27,7 +27,8 @@ bind lmf_perm_top lmf_perm_top_chk #(
     .perm_wr_lane_page(perm_wr_lane_page),
     .spm_wr_err       (spm_wr_err),
     .kill_valid       (kill_valid),
-    .kill_ack         (kill_ack)
+    .kill_ack         (kill_ack),
+    .op_coef          (op_coef)
 );
 
 bind lmf_perm_gen lmf_perm_gen_chk u_lmf_perm_gen_chk (

@@ -28,7 +28,8 @@ module lmf_perm_top_chk #(
     input wire [LANES*11-1:0] perm_wr_lane_page,
     input wire                spm_wr_err,
     input wire                kill_valid,
-    input wire                kill_ack
+    input wire                kill_ack,
+    input wire                op_coef
 );
 
   localparam RD_LAT = 3;
@@ -40,6 +41,7 @@ module lmf_perm_top_chk #(
   reg     [RD_LAT:1] rd_line;
   reg     [WR_LAT:1] wr_line;
   integer            xlt_open;
+  reg                dropped;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -48,6 +50,7 @@ module lmf_perm_top_chk #(
       rd_line  <= '0;
       wr_line  <= '0;
       xlt_open <= 0;
+      dropped  <= 1'b0;
     end else begin
       running <= 1'b1;
       if (iss_valid && iss_ready) begin
@@ -59,6 +62,8 @@ module lmf_perm_top_chk #(
       rd_line  <= {rd_line[RD_LAT-1:1], spm_rd_req_valid && spm_rd_req_ready};
       wr_line  <= {wr_line[WR_LAT-1:1], spm_wr_req_valid && spm_wr_req_ready};
       xlt_open <= xlt_open + ((xlt_req_valid && xlt_req_ready) ? 1 : 0) - (xlt_rsp_valid ? 1 : 0);
+      if (cpl_valid) dropped <= 1'b0;
+      else if (spm_wr_req_valid && spm_wr_req_ready && !(&spm_wr_req_wen)) dropped <= 1'b1;
     end
   end
 
@@ -87,7 +92,16 @@ module lmf_perm_top_chk #(
 
   a_port_kinds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !spm_rd_req_write && spm_wr_req_write && (&spm_wr_req_wen));
+      !spm_rd_req_write && spm_wr_req_write);
+
+  // A lane is left unwritten only after a bad AUTO_COEF tag, and the operation then fails.
+  a_drop_coef :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_wr_req_valid && !(&spm_wr_req_wen) |-> op_coef);
+
+  a_drop_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && dropped |-> cpl_status != 3'd0);
 
   // NOTHING LEAVES IN RESET OR IN THE FIRST CYCLE AFTER IT
   a_quiet_in_reset :

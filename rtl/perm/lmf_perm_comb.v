@@ -23,6 +23,7 @@ module lmf_perm_comb #(
     output wire                                     out_valid,
     output wire [            LANES*`LMF_LANE_W-1:0] out_lanes,
     output wire [LANES*`LMF_PERM_PIDX_W(LANES)-1:0] out_pidx,
+    output wire [                            LANES-1:0] out_drop,
     output wire [      `LMF_PERM_META_W(LANES)-1:0] out_meta,
     output wire                                     err,
     output wire                                     busy
@@ -36,8 +37,8 @@ module lmf_perm_comb #(
   localparam RES_W = `LMF_RES_W;
   localparam ROW_BITS = LANES * LANE_W;
   localparam POISON = LANE_W - 1;
-  localparam FIRST_META_W = 1 + PIDX_W + LANE_W;
-  localparam SECOND_META_W = 1 + PIDX_W;
+  localparam FIRST_META_W = 2 + PIDX_W + LANE_W;
+  localparam SECOND_META_W = 2 + PIDX_W;
 
   /* verilator lint_off UNUSEDPARAM */
   // Each stage reads only its own fields of the row control.
@@ -83,6 +84,7 @@ module lmf_perm_comb #(
       wire [       LANE_W-1:0] word = lower ? prev_reg[lane*LANE_W+:LANE_W]
                                             : in_lanes[lane*LANE_W+:LANE_W];
       wire [TAG_W-1:0] tag = in_side[lane*TAG_W+:TAG_W];
+      wire tag_bad = op_coef && (^tag);
       wire neg = op_coef ? tag[TAG_W-2] : (lower ? prev_neg_reg : in_meta[M_NEG]);
       reg [WORD_W-1:0] a_reg;
       reg [RES_W-1:0] a_res_reg;
@@ -111,7 +113,10 @@ module lmf_perm_comb #(
         b_reg <= neg ? word[WORD_W-1:0] : {WORD_W{1'b0}};
         b_res_reg <= neg ? word[WORD_W+:RES_W] : {RES_W{1'b0}};
         meta_reg <= {
-          word[POISON], tag[PIDX_W-1:0], op_sub ? hold_reg[lane*LANE_W+:LANE_W] : {LANE_W{1'b0}}
+          word[POISON],
+          tag_bad,
+          tag[PIDX_W-1:0],
+          op_sub ? hold_reg[lane*LANE_W+:LANE_W] : {LANE_W{1'b0}}
         };
       end
 
@@ -148,7 +153,9 @@ module lmf_perm_comb #(
           .in_b(first_held[WORD_W-1:0]),
           .in_b_res(first_held[WORD_W+:RES_W]),
           .in_q(op_q),
-          .in_meta({first_meta[FIRST_META_W-1] | first_held[POISON], first_meta[LANE_W+:PIDX_W]}),
+          .in_meta({
+            first_meta[FIRST_META_W-1] | first_held[POISON], first_meta[LANE_W+:PIDX_W+1]
+          }),
           .out_valid(second_valid),
           .out_result(second_result),
           .out_result_res(second_res),
@@ -160,12 +167,15 @@ module lmf_perm_comb #(
         second_meta[SECOND_META_W-1], second_res, second_result
       };
       assign out_pidx[lane*PIDX_W+:PIDX_W] = second_meta[PIDX_W-1:0];
+      assign out_drop[lane] = second_meta[PIDX_W];
       // TAG PARITY
       // The sign and page of an AUTO_COEF word cross the network and the rotator without a
       // residue, so a parity bit rides with them and is checked where they enter the subtractor.
+      // A lane with a bad tag fails the operation and is not written, because its page index may
+      // name a page outside the destination.
       always @(posedge clk) begin
         if (!rst_n) tag_bad_reg[lane] <= 1'b0;
-        else tag_bad_reg[lane] <= emit && op_coef && (^tag);
+        else tag_bad_reg[lane] <= emit && tag_bad;
       end
 
       assign lane_err[lane] = first_err || second_err || tag_bad_reg[lane];

@@ -179,6 +179,7 @@ module lmf_perm_top #(
   wire                        comb_valid;
   wire [    LANES*LANE_W-1:0] comb_words;
   wire [    LANES*PIDX_W-1:0] comb_pidx;
+  wire [           LANES-1:0] comb_drop;
   wire [          META_W-1:0] comb_meta;
   reg  [    LANES*LANE_W-1:0] write_words;
 
@@ -452,6 +453,7 @@ module lmf_perm_top #(
       .out_valid(comb_valid),
       .out_lanes(comb_words),
       .out_pidx (comb_pidx),
+      .out_drop (comb_drop),
       .out_meta (comb_meta),
       .err      (comb_err),
       .busy     (comb_busy)
@@ -478,6 +480,7 @@ module lmf_perm_top #(
       .in_valid        (comb_valid),
       .in_lanes        (write_words),
       .in_pidx         (comb_pidx),
+      .in_drop         (comb_drop),
       .in_meta         (comb_meta),
       .dst_table       (dst_table),
       .credit_ok       (credit_ok),

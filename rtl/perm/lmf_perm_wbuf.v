@@ -16,6 +16,7 @@ module lmf_perm_wbuf #(
     input wire                                                in_valid,
     input wire [                       LANES*`LMF_LANE_W-1:0] in_lanes,
     input wire [           LANES*`LMF_PERM_PIDX_W(LANES)-1:0] in_pidx,
+    input wire [                                   LANES-1:0] in_drop,
     input wire [                 `LMF_PERM_META_W(LANES)-1:0] in_meta,
     input wire [2*`LMF_PERM_PAGES_MAX(LANES)*`LMF_PAGE_W-1:0] dst_table,
 
@@ -57,7 +58,7 @@ module lmf_perm_wbuf #(
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam INDEX_W = $clog2(DEPTH);
   localparam [INDEX_W-1:0] LAST = DEPTH - 1;
-  localparam ENTRY_W = BANK_W + PAGE_BITS + ROW_BITS;
+  localparam ENTRY_W = BANK_W + LANES + PAGE_BITS + ROW_BITS;
   localparam [COUNT_W-1:0] FULL = DEPTH;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
@@ -120,7 +121,9 @@ module lmf_perm_wbuf #(
       localparam [INDEX_W-1:0] ENTRY = entry;
       reg [ENTRY_W-1:0] row_reg;
       always @(posedge clk) begin
-        if (push && tail_reg == ENTRY) row_reg <= {in_meta[M_BANK+:BANK_W], pages, in_lanes};
+        if (push && tail_reg == ENTRY) begin
+          row_reg <= {in_meta[M_BANK+:BANK_W], ~in_drop, pages, in_lanes};
+        end
       end
       assign entries[entry] = row_reg;
     end
@@ -169,7 +172,7 @@ module lmf_perm_wbuf #(
   assign spm_req_valid = head_valid && (!op_stop || presented_reg);
   assign spm_req_bank = head[ENTRY_W-1-:BANK_W];
   assign spm_req_page = head[ROW_BITS+:PAGE_W];
-  assign spm_req_wen = {LANES{1'b1}};
+  assign spm_req_wen = head[ROW_BITS+PAGE_BITS+:LANES];
   assign spm_req_wdata = head[ROW_BITS-1:0];
   assign lane_page = head[ROW_BITS+:PAGE_BITS];
 
