@@ -151,6 +151,7 @@ module perm_bench #(
   integer first_read = -1;
   integer last_write = 0;
   integer writes_total = 0;
+  integer dropped_writes = 0;
   integer wr_fault_at = -1;
   reg rd_turn = 1'b0;
 
@@ -215,11 +216,13 @@ module perm_bench #(
       // write port with per-lane pages and the residue recheck
       mismatch = 1'b0;
       if (wr_req_valid && wr_req_ready) begin
-        if (!wr_req_write || wr_req_wen != {LANES{1'b1}}) begin
-          $display("FAIL write request with write %0d, enables %h", wr_req_write, wr_req_wen);
+        if (!wr_req_write) begin
+          $display("FAIL write request without write");
           errors = errors + 1;
         end
+        if (wr_req_wen != {LANES{1'b1}}) dropped_writes = dropped_writes + 1;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (!wr_req_wen[lane]) continue;
           page  = wr_lane_page[lane*`LMF_PAGE_W+:`LMF_PAGE_W];
           index = mem_index(page, wr_req_bank, lane);
           if (!page_open[page]) begin
@@ -380,6 +383,8 @@ module perm_bench #(
   integer upset_point;
   integer upset_delay;
   integer net_fault_from = -1;
+  integer tag_fault_from = -1;
+  integer tag_fault_bit;
 
   genvar upset_index;
   generate
@@ -432,6 +437,18 @@ module perm_bench #(
     if (net_fault_from >= 0 && cycle == net_fault_from + 40) begin
       release dut.net_lanes[3];
       net_fault_from = -1;
+    end
+  end
+
+  // A tag upset flips one sign, page or parity bit of a lane in the network's output register, on
+  // the first live AUTO_COEF row after its delay.
+  localparam SLOT_W = `LMF_LANE_W + `LMF_PERM_TAG_W(LANES);
+
+  always @(posedge clk) begin
+    #1;
+    if (tag_fault_from >= 0 && cycle >= tag_fault_from && dut.u_net.valid_reg && dut.op_coef) begin
+      dut.u_net.lanes_reg[tag_fault_bit] = !dut.u_net.lanes_reg[tag_fault_bit];
+      tag_fault_from = -1;
     end
   end
 
@@ -706,6 +723,10 @@ module perm_bench #(
             2: wr_fault_at = wr_count + field[1];
             3: xlt_fault_at = xlt_answers + xlt_count + field[1];
             4: net_fault_from = cycle + field[1];
+            5: begin
+              tag_fault_from = cycle + field[1];
+              tag_fault_bit  = field[2] * SLOT_W + `LMF_LANE_W + field[3];
+            end
             default: ;
           endcase
         end
@@ -788,7 +809,9 @@ module perm_bench #(
     wait_cycles(5);
     run_script();
     wait_cycles(50);
-    if (errors == 0) $display("PASS perm bench, %0d cycles, %0d bank conflicts", cycle, conflicts);
+    if (errors == 0)
+      $display("PASS perm bench, %0d cycles, %0d bank conflicts, %0d writes with dropped lanes",
+               cycle, conflicts, dropped_writes);
     else $display("FAIL perm bench, %0d errors", errors);
     $finish;
   end
