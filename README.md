@@ -51,7 +51,7 @@ contained to the context that owns it.
   | --- | --- | --- |
   | TFHE | `EXT_PRODUCT`, `CMUX`, `SAMPLE_EXTRACT`, `BLIND_ROTATE`, `LWE_KEYSWITCH`, `PACK` (LWE-to-RLWE packing) | `top_ext_product_*`, `top_cmux_*`, `top_sample_extract_*`, `top_blind_rotate_*`, `top_lwe_keyswitch_*`, `top_pack_*` (N = 1,024 and 2,048), and a programmable bootstrap of one sample at N = 1,024 (`top_bootstrap_1024`) |
   | CKKS | `RESCALE`, `MOD_LOWER` (level drop), `MOD_RAISE`, `KEYSWITCH` (hybrid RNS with digits of 1 to 3 primes and as many special primes, ending over Q), `CMULT` with relinearization, `ROTATE` | `top_rescale_*`, `top_mod_lower_*`, `top_mod_raise_*`, `top_keyswitch_*` (N = 1,024 to 4,096, dnum 1 to 3), `top_cmult_*`, `top_rotate_*`, and a chained multiply, rescale and rotate followed by a job of another degree (`top_ckks_chain_2048`) |
-  | BFV | modulus switching with rounding (`MOD_LOWER`, sequence 14) | `top_bfv_mod_switch_*` |
+  | BFV | modulus switching with rounding (`MOD_LOWER`, sequence 14), multiply with relinearization over one prime (`CMULT`, sequence 23) | `top_bfv_mod_switch_*`, `top_bfv_mul_*` (N = 1,024 and 4,096) |
 
 - A 32-entry scoreboard that binds operands at dispatch, issues up to three micro-operations per cycle and
   reissues a micro-operation once after a residue failure, with its sources still held.
@@ -70,7 +70,9 @@ contained to the context that owns it.
   constants (q, the Montgomery and Barrett constants, scalar and immediate operands, twiddle words) from
   the decoder of the RAM that holds them to the unit that applies them. A poisoned word leaves the
   scratchpad with a residue one off its data, so a lost poison bit fails the next check, and a poison
-  bit raised on a good word fails the write-port check and is retried.
+  bit raised on a good word fails the write-port check and is retried. The sign and page tags that
+  `AUTO_COEF` carries beside each word across the permutation network have a parity bit, and a lane
+  whose tag fails is not written.
 - A reliability unit with the context-kill sequencer, per-job watchdogs, per-unit fault counters and an
   error log. Fault codes are listed in the interface specification, including a code of its own for a
   source handle that is not mapped.
@@ -115,7 +117,7 @@ the requirements.
 | 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes and 256 pages, cold twiddle table | 4,692 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`, before it moved to 2,048 pages) |
 | the same with the table prefetched | 4,719 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`, as above) |
 | the NTT unit alone, cold and prefetched | 4,669 and 4,201 cycles | 4,800 | `make test` (`dv/unit/ntt_target`) |
-| eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product | 325.25 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`, known failing) |
+| eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product | 274.12 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`) |
 | one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make test` (`dv/top/top_mul_rate`) |
 | the arithmetic unit alone at 256 lanes, one product, issue to completion | 279 cycles | 284 | `make test` (`dv/unit/mau_target`) |
 | first limb read of the first job after reset, from its doorbell, after reset and after a reset in mid-traffic | 141 cycles each | 300 | `make test` (`dv/top/top_first_read`) |
@@ -165,12 +167,6 @@ memory manager has not been timed since.
 
 Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KNOWN without failing it.
 
-- Back-to-back products miss their rate: `top_mul_rate` measures 325.25 cycles a product against 284.
-  From the second product on, the arithmetic unit's write stream claims its bank after the two reads,
-  starts late and loses its bank once per page, so every stream idles one cycle in five. Letting the
-  write stream claim first gave 274.12 cycles, but the victim's last job in `top_contain_watchdog`
-  then overran its watchdog budget (804 cycles against 800, 728 before), and the cause was not found
-  in time, so that change is not in the block.
 - The 256-lane `top_target_mul`, reworked to time eight back-to-back products at 2,048 pages, has not
   run, because its build takes most of an hour. `top_target_ntt` moved to
   2,048 pages with it and has not run there either, so its figures above are from 256 pages.
@@ -189,7 +185,8 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   step stops because its landing queue (`u_stage.u_store.u_land_queue`, 20,480 bits) is a flop array
   above the 4,096 bits that may sit outside a macro. The scratchpad, scaling, permutation, arithmetic and NTT units and the glue of `lmf_top` have
   not been timed with this flow.
-- The BFV multiply with relinearization is not built.
+- The BFV multiply takes Q of one prime, with two auxiliary primes whose product must exceed N q0 + 2,
+  a limit that the block does not check. Q of two primes is not built.
 - Key switching needs k = alpha and L a multiple of alpha, dnum at most 6, and a conversion table of
   whole constant limbs that dominates key traffic when dnum is small. `CMULT` and `ROTATE` with digits
   of three primes have run only in the model.
@@ -202,10 +199,9 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   runs every unit at full size, where it passes.
 - Some upsets have no check: the immediate descriptor word before the expander's sum, the gadget word,
   the scaling unit's setup registers for one cycle each, addresses, strides, permutation exponents
-  once checked, sample indices, and the sign and page tags that `AUTO_COEF` carries across the lane
-  network (a parity on them was taken out because the failing lane still wrote its word outside the
-  destination). An uncorrectable word in a key buffer half is reported as a
-  residue failure.
+  once checked, sample indices, and the page index and drop flag of an `AUTO_COEF` word inside the
+  permutation unit's subtractors, after their parity check. An uncorrectable word in a key buffer half
+  is reported as a residue failure.
 - The arithmetic unit's broadcast word fetch is not part of its bank spreading, so a fetch can stall
   another of its streams for a cycle, and the modulus and other operation fields still fan out from
   the slot registers to every lane.
