@@ -1,12 +1,10 @@
-import numpy as np
-
 import lmfmodel as m
 from lmfmodel import bench as b
 from lmfmodel import ckks
 from lmfmodel import command as cmd
-from lmfmodel import tfhe
-from lmfmodel.twiddle import ntt_from_table, twiddle_table
+from lmfmodel.twiddle import twiddle_table
 
+import cases
 import ckks_cases
 
 # Fault codes that an upset may leave in a record: a second residue failure, or a word poisoned on
@@ -43,8 +41,7 @@ class CkksContext(ckks_cases.Setup):
 def campaign_case(outdir, seed, upsets, contexts=12):
     """TFHE external products and CMUX, raw transform chains and CKKS rotations and rescales on
     separate contexts, rung in a random order, while the injector places its upsets."""
-    lanes, pages, degree, logn = 16, 2048, 1024, 10
-    base_log, levels = 7, 2
+    lanes, pages, degree = 16, 2048, 1024
     limb = 4 * degree
     bench = b.Bench(outdir, lanes, pages, seed=seed)
     rng = bench.rng
@@ -55,62 +52,7 @@ def campaign_case(outdir, seed, upsets, contexts=12):
     bench.line("pressure key 0 0 60 50 0")
 
     # TFHE
-    q = m.ntt_primes(31, degree, count=2)[1]
-    psi = m.primitive_root_2n(q, degree)
-    params = cmd.ParamSet(logn, [bench.prime(q, psi, degree)], base_log, levels)
-    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
-
-    def ciphertext():
-        message = rng.integers(0, 8, size=degree, dtype=np.uint64) * np.uint64(q // 8)
-        return list(tfhe.rlwe_encrypt(message, secret, q, rng))
-
-    # Key memory holds a few selector keys, so jobs share them.
-    def make_key(bit):
-        mu = np.zeros(degree, dtype=np.uint64)
-        mu[int(rng.integers(0, degree)) if bit is None else 0] = 1 if bit is None else bit
-        return bench.put_limbs(tfhe.rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng), key=True)
-
-    monomial_keys = [make_key(None) for _ in range(2)]
-    selector_keys = [make_key(0), make_key(1)]
-
-    def selector_key(bit):
-        if bit is None:
-            return monomial_keys[int(rng.integers(0, len(monomial_keys)))]
-        return selector_keys[bit]
-
-    def ext_job(ctx, number):
-        inputs = bench.put_limbs(ciphertext())
-        key = selector_key(None)
-        out = bench.buffer(2 * limb, output=True)
-        ctx.begin(number, params)
-        ctx.add(cmd.load(4, inputs, logn, cnt=1, stride=limb))
-        ctx.add(cmd.ext_product(4, 6, 32, key, limb, pidx=0))
-        ctx.add(cmd.store(6, out, logn, cnt=1, stride=limb))
-        return ctx.end(), [(out, 2 * limb)]
-
-    def cmux_job(ctx, number):
-        inputs = bench.put_limbs(ciphertext() + ciphertext())
-        key = selector_key(int(rng.integers(0, 2)))
-        out = bench.buffer(2 * limb, output=True)
-        ctx.begin(number, params)
-        ctx.add(cmd.load(4, inputs, logn, cnt=3, stride=limb))
-        ctx.add(cmd.cmux(4, 6, 8, 32, key, limb, pidx=0))
-        ctx.add(cmd.store(8, out, logn, cnt=1, stride=limb))
-        return ctx.end(), [(out, 2 * limb)]
-
-    def raw_job(ctx, number):
-        inputs = bench.put_limbs(bench.random_limbs(2, degree, q))
-        out = bench.buffer(2 * limb, output=True)
-        ctx.begin(number, params)
-        ctx.add(cmd.load(0, inputs, logn, cnt=1, stride=limb))
-        ctx.add(cmd.uop("NTT_FWD", dst=2, src0=0, logn=logn))
-        ctx.add(cmd.uop("NTT_FWD", dst=3, src0=1, logn=logn))
-        ctx.add(cmd.uop("MUL", dst=4, src0=2, src1=3, logn=logn))
-        ctx.add(cmd.uop("NTT_INV", dst=5, src0=4, logn=logn))
-        ctx.add(cmd.uop("ADD", dst=6, src0=5, src1=0, logn=logn))
-        ctx.add(cmd.uop("SUB", dst=7, src0=6, src1=1, logn=logn))
-        ctx.add(cmd.store(6, out, logn, cnt=1, stride=limb))
-        return ctx.end(), [(out, 2 * limb)]
+    stream = cases.TfheStream(bench, degree, base_log=7, levels=2, key_pool=True)
 
     # CKKS
     # Three primes, the last one special, as in the rotation and rescale tests at N = 1,024.
@@ -152,7 +94,8 @@ def campaign_case(outdir, seed, upsets, contexts=12):
 
     # JOBS
     # Every context runs two or three jobs, so the stream outlasts the upset budget.
-    kinds = [ext_job, cmux_job, raw_job, rotate_job, rescale_job, ext_job] * ((contexts + 5) // 6)
+    kinds = [stream.ext_job, stream.cmux_job, stream.raw_job, rotate_job, rescale_job,
+             stream.ext_job] * ((contexts + 5) // 6)
     kinds = [kinds[k] for k in rng.permutation(contexts)]
     runs = []
     rings = [bench.context(c) for c in range(contexts)]

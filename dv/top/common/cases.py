@@ -488,58 +488,74 @@ def poison_refill_case(outdir, seed):
 
 
 # MIXED STREAM
-# Every context runs an external product, a CMUX or a chain of raw micro-operations, some with a
-# follow-up job, and the doorbells are rung in a random order.
-def mixed_case(outdir, contexts, seed):
-    lanes, pages, degree, logn = 16, 2048, 1024, 10
-    base_log, levels = 7, 2
-    limb = 4 * degree
-    bench = b.Bench(outdir, lanes, pages, seed=seed)
-    rng = bench.rng
-    bench.start(microcode=True)
-    bench.line("latency data 8 200")
-    bench.line("pressure data 70 60 70 60 60")
-    bench.line("latency key 8 240")
-    bench.line("pressure key 0 0 60 50 0")
+# One TFHE prime and secret serve every context of a stream. The mixed stream makes a new selector
+# key for each job, and the upset campaign draws its keys from a pool of four made up front, so that
+# its jobs share them in key memory.
+class TfheStream:
+    def __init__(self, bench, degree, base_log, levels, key_pool=False):
+        self.bench = bench
+        self.rng = bench.rng
+        self.degree = degree
+        self.logn = degree.bit_length() - 1
+        self.limb = 4 * degree
+        self.base_log = base_log
+        self.levels = levels
+        self.q = m.ntt_primes(31, degree, count=2)[1]
+        self.psi = m.primitive_root_2n(self.q, degree)
+        self.params = cmd.ParamSet(self.logn, [bench.prime(self.q, self.psi, degree)], base_log, levels)
+        self.secret = self.rng.integers(0, 2, size=degree, dtype=np.uint64)
+        self.monomial_keys = []
+        self.selector_keys = []
+        if key_pool:
+            self.monomial_keys = [self.new_key(None) for _ in range(2)]
+            self.selector_keys = [self.new_key(0), self.new_key(1)]
 
-    q = m.ntt_primes(31, degree, count=2)[1]
-    psi = m.primitive_root_2n(q, degree)
-    params = cmd.ParamSet(logn, [bench.prime(q, psi, degree)], base_log, levels)
-    secret = rng.integers(0, 2, size=degree, dtype=np.uint64)
+    def ciphertext(self):
+        message = self.rng.integers(0, 8, size=self.degree, dtype=np.uint64) * np.uint64(self.q // 8)
+        return list(tfhe.rlwe_encrypt(message, self.secret, self.q, self.rng))
 
-    def ciphertext():
-        message = rng.integers(0, 8, size=degree, dtype=np.uint64) * np.uint64(q // 8)
-        return list(tfhe.rlwe_encrypt(message, secret, q, rng))
+    # With bit None the key holds a monomial at a random position, otherwise the constant bit.
+    def new_key(self, bit):
+        mu = np.zeros(self.degree, dtype=np.uint64)
+        mu[int(self.rng.integers(0, self.degree)) if bit is None else 0] = 1 if bit is None else bit
+        limbs = tfhe.rgsw_key_limbs(mu, self.secret, self.q, self.psi, self.base_log, self.levels,
+                                    self.rng)
+        return self.bench.put_limbs(limbs, key=True)
 
-    def selector_key(bit):
-        mu = np.zeros(degree, dtype=np.uint64)
-        mu[int(rng.integers(0, degree)) if bit is None else 0] = 1 if bit is None else bit
-        return bench.put_limbs(tfhe.rgsw_key_limbs(mu, secret, q, psi, base_log, levels, rng), key=True)
+    def selector_key(self, bit):
+        if not self.monomial_keys:
+            return self.new_key(bit)
+        if bit is None:
+            return self.monomial_keys[int(self.rng.integers(0, len(self.monomial_keys)))]
+        return self.selector_keys[bit]
 
-    def ext_job(ctx, number):
-        inputs = bench.put_limbs(ciphertext())
-        key = selector_key(None)
+    def ext_job(self, ctx, number):
+        bench, limb, logn = self.bench, self.limb, self.logn
+        inputs = bench.put_limbs(self.ciphertext())
+        key = self.selector_key(None)
         out = bench.buffer(2 * limb, output=True)
-        ctx.begin(number, params)
+        ctx.begin(number, self.params)
         ctx.add(cmd.load(4, inputs, logn, cnt=1, stride=limb))
         ctx.add(cmd.ext_product(4, 6, 32, key, limb, pidx=0))
         ctx.add(cmd.store(6, out, logn, cnt=1, stride=limb))
         return ctx.end(), [(out, 2 * limb)]
 
-    def cmux_job(ctx, number):
-        inputs = bench.put_limbs(ciphertext() + ciphertext())
-        key = selector_key(int(rng.integers(0, 2)))
+    def cmux_job(self, ctx, number):
+        bench, limb, logn = self.bench, self.limb, self.logn
+        inputs = bench.put_limbs(self.ciphertext() + self.ciphertext())
+        key = self.selector_key(int(self.rng.integers(0, 2)))
         out = bench.buffer(2 * limb, output=True)
-        ctx.begin(number, params)
+        ctx.begin(number, self.params)
         ctx.add(cmd.load(4, inputs, logn, cnt=3, stride=limb))
         ctx.add(cmd.cmux(4, 6, 8, 32, key, limb, pidx=0))
         ctx.add(cmd.store(8, out, logn, cnt=1, stride=limb))
         return ctx.end(), [(out, 2 * limb)]
 
-    def raw_job(ctx, number):
-        inputs = bench.put_limbs(bench.random_limbs(2, degree, q))
+    def raw_job(self, ctx, number):
+        bench, limb, logn = self.bench, self.limb, self.logn
+        inputs = bench.put_limbs(bench.random_limbs(2, self.degree, self.q))
         out = bench.buffer(2 * limb, output=True)
-        ctx.begin(number, params)
+        ctx.begin(number, self.params)
         ctx.add(cmd.load(0, inputs, logn, cnt=1, stride=limb))
         ctx.add(cmd.uop("NTT_FWD", dst=2, src0=0, logn=logn))
         ctx.add(cmd.uop("NTT_FWD", dst=3, src0=1, logn=logn))
@@ -550,8 +566,22 @@ def mixed_case(outdir, contexts, seed):
         ctx.add(cmd.store(6, out, logn, cnt=1, stride=limb))
         return ctx.end(), [(out, 2 * limb)]
 
+
+# Every context runs an external product, a CMUX or a chain of raw micro-operations, some with a
+# follow-up job, and the doorbells are rung in a random order.
+def mixed_case(outdir, contexts, seed):
+    lanes, pages, degree = 16, 2048, 1024
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    rng = bench.rng
+    bench.start(microcode=True)
+    bench.line("latency data 8 200")
+    bench.line("pressure data 70 60 70 60 60")
+    bench.line("latency key 8 240")
+    bench.line("pressure key 0 0 60 50 0")
+    stream = TfheStream(bench, degree, base_log=7, levels=2)
+
     # JOBS
-    kinds = [ext_job, cmux_job, raw_job, raw_job] * ((contexts + 3) // 4)
+    kinds = [stream.ext_job, stream.cmux_job, stream.raw_job, stream.raw_job] * ((contexts + 3) // 4)
     kinds = [kinds[k] for k in rng.permutation(contexts)]
     runs = []
     rings = [bench.context(c) for c in range(contexts)]
