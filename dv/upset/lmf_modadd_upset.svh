@@ -108,3 +108,20 @@ task automatic upset(input integer point, input reg wait_live);
     end
   end
 endtask
+
+// MIDDLE MODULUS NOTE
+// Called right after upset() on a two-stage unit. For a point in q_mid_reg it gives the bound before
+// and after the upset and the word that the range check compared with it.
+function automatic string upset_middle_note(input integer point);
+  upset_middle_note = "";
+`ifdef UPSET_MIDDLE
+  if (point >= UPSET_MID_Q && point < UPSET_RESULT)
+    upset_middle_note = $sformatf(
+        "q_mid_reg bit %0d, q 0x%08h read as 0x%08h, word 0x%09h",
+        point - UPSET_MID_Q,
+        `UPSET_TARGET.g_middle.q_mid_reg ^ (32'd1 << (point - UPSET_MID_Q)),
+        `UPSET_TARGET.g_middle.q_mid_reg,
+        `UPSET_TARGET.g_middle.result_mid_reg
+    );
+`endif
+endfunction

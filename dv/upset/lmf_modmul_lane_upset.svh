@@ -190,3 +190,40 @@ task automatic upset(input integer point, input reg wait_live);
     end
   end
 endtask
+
+// QINV UPSET OUTCOME
+function automatic reg upset_is_qinv(input integer point);
+  upset_is_qinv = point >= UPSET_QINV && point < UPSET_AB_PART;
+endfunction
+
+// Called right after upset() on a qinv_reg point. Only the m products read qinv, so the upset left
+// the word unchanged when m_reg, two stages after the word reaches stage 3, equals T times the
+// unflipped qinv modulo 2^32. Every sample is taken #1 after a rising edge, which is the falling
+// edge of the harness clock, because a bare #1 after no edge would race the next rising edge.
+task automatic upset_qinv_kept(input integer point, output reg kept, output reg [31:0] t_low,
+                               output reg [31:0] m_seen, output reg [31:0] expected);
+  integer stage;
+  reg [31:0] original;
+  begin
+    kept = 0;
+    t_low = 0;
+    m_seen = 0;
+    expected = 0;
+    if (upset_is_qinv(point)) begin
+      stage = upset_stage(point);
+      original = `UPSET_TARGET.qinv_reg[stage] ^ (32'd1 << ((point - UPSET_QINV) % 32));
+      repeat (3 - stage) begin
+        @(posedge `UPSET_TARGET.clk);
+        #1;
+      end
+      t_low = `UPSET_TARGET.t_reg[3][31:0];
+      expected = t_low * original;
+      repeat (2) begin
+        @(posedge `UPSET_TARGET.clk);
+        #1;
+      end
+      m_seen = `UPSET_TARGET.m_reg;
+      kept = `UPSET_TARGET.valid_reg[5] && m_seen == expected;
+    end
+  end
+endtask

@@ -1,5 +1,6 @@
 // Single-bit upsets on scratchpad read data and arithmetic lanes of lmf_top, classed by outcome.
 `include "lmf_defs.vh"
+`include "lmf_perm_defs.vh"
 
 `define LMF_UPSET_NO_CHECKERS
 
@@ -57,13 +58,21 @@ module lmf_top_upset #(
   localparam int O_SILENT = 5;
   localparam int O_UNCORRECTED = 6;
   localparam int O_LOST = 7;  // armed, but the stream ended before a live word came
-  localparam int OUTCOMES = 8;
+  localparam int O_MASKED = 8;  // live, no check fired, and a masking rule holds
+  localparam int OUTCOMES = 9;
+
+  // MASKING RULES
+  localparam int R_NONE = 0;
+  localparam int R_CHECK_ONLY = 1;  // q_mid_reg of a butterfly adder, read only by the range check
+  localparam int R_M_KEPT = 2;  // qinv upset that left m = T * qinv mod 2^32 as it was
+  localparam int R_TAG_UNUSED = 3;  // network tag bit in a row of an operation other than AUTO_COEF
 
   localparam int SPM_BANKS = 4;
   localparam int NTT_R2 = 8;  // two radix-2 butterflies in each of four units at 16 lanes
   localparam int NTT_TWMUL = 8;
   localparam int SCALE_LANES = 4;
   localparam int ROW_BITS = LANES * `LMF_LANE_W;
+  localparam int SLOT_BITS = `LMF_LANE_W + `LMF_PERM_TAG_W(LANES);  // word and tag of one lane
   localparam int NET_BITS = LANES * (`LMF_LANE_W + `LMF_TAG_W);
   localparam int LIVE_TIMEOUT = 20000;
   localparam int LIVE_WAIT = 1000;
@@ -82,6 +91,9 @@ module lmf_top_upset #(
   int upset_outcome[MAX_UPSETS];
   logic [15:0] upset_contexts[MAX_UPSETS];
   int upset_detail[MAX_UPSETS];
+  longint upset_cycle[MAX_UPSETS];
+  int upset_rule[MAX_UPSETS];
+  string upset_evidence[MAX_UPSETS];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -98,6 +110,11 @@ module lmf_top_upset #(
   logic [TAGS-1:0] track_pending[UNITS];
   logic [`LMF_TAG_W-1:0] track_tag[UNITS];
   longint track_cycle[UNITS];
+
+  // A rule that needs to watch the pipeline after the upset holds rule_open until it has decided.
+  bit rule_open[UNITS];
+  int rule[UNITS];
+  string evidence[UNITS];
 
   function automatic bit issue_seen(input int unit);
     case (unit)
@@ -211,6 +228,7 @@ module lmf_top_upset #(
     upset_outcome[index] = O_LOST;
     upset_contexts[index] = contexts;
     upset_detail[index] = detail;
+    upset_cycle[index] = cycle;
     track_pending[unit] = inflight[unit];
     track_caught[unit] = 0;
     track_done[unit] = 0;
@@ -223,7 +241,10 @@ module lmf_top_upset #(
       @(negedge clk);
       waited++;
     end
+    while (rule_open[unit]) @(negedge clk);
     track_active[unit] = 0;
+    upset_rule[index] = rule[unit];
+    upset_evidence[index] = evidence[unit];
     if (!track_done[unit]) begin
       $display("FAIL upset %0d at site %0d: operation still open after %0d cycles", index, site,
                waited);
@@ -231,6 +252,16 @@ module lmf_top_upset #(
       upset_outcome[index] = O_LOST;
     end else if (track_outcome[unit] == O_NO_EFFECT && !live) upset_outcome[index] = O_IDLE;
     else upset_outcome[index] = track_outcome[unit];
+  endtask
+
+  // Closes the qinv rule of a multiplier upset. The site process calls it after releasing its unit
+  // process, so that the next placement keeps its timing.
+  task automatic qinv_rule(input int unit, input bit kept, input logic [31:0] t_low,
+                           input logic [31:0] m_seen, input logic [31:0] m_expected);
+    rule[unit] = kept ? R_M_KEPT : R_NONE;
+    evidence[unit] = $sformatf("T low 0x%08h, m 0x%08h, 0x%08h from the unflipped qinv", t_low,
+                               m_seen, m_expected);
+    rule_open[unit] = 0;
   endtask
 
   // SCRATCHPAD READ DATA
@@ -311,12 +342,22 @@ module lmf_top_upset #(
       end
       always @(mau_request) begin
         int waited;
+        bit kept;
+        logic [31:0] t_low;
+        logic [31:0] m_seen;
+        logic [31:0] m_expected;
         if (mau_lane == lane) begin
           if (mau_site == S_MAU_MUL) begin
             `LMF_UPSET_WAIT_LIVE(g_mul.upset_live(g_mul.upset_stage(mau_point)))
             mau_live = g_mul.upset_live(g_mul.upset_stage(mau_point));
             g_mul.upset(mau_point, mau_live);
             mau_live = g_mul.upset_live(g_mul.upset_stage(mau_point));
+            if (mau_live && g_mul.upset_is_qinv(mau_point)) begin
+              rule_open[U_MAU] = 1;
+              mau_done = 1;
+              g_mul.upset_qinv_kept(mau_point, kept, t_low, m_seen, m_expected);
+              qinv_rule(U_MAU, kept, t_low, m_seen, m_expected);
+            end
           end else if (mau_site == S_MAU_ADD) begin
             `LMF_UPSET_WAIT_LIVE(g_add.upset_live(g_add.upset_stage(mau_point)))
             mau_live = g_add.upset_live(g_add.upset_stage(mau_point));
@@ -376,6 +417,10 @@ module lmf_top_upset #(
       end
       always @(ntt_request) begin
         int waited;
+        bit kept;
+        logic [31:0] t_low;
+        logic [31:0] m_seen;
+        logic [31:0] m_expected;
         if (ntt_site == S_NTT_BFLY && ntt_index / 2 == unit_index) begin
           if (ntt_index % 2 == 0) begin
             case (ntt_part)
@@ -384,30 +429,40 @@ module lmf_top_upset #(
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_add_first.upset_live(g_ntt_stage[0].g_r2.g_first.g_add_first.upset_stage(ntt_point));
                 g_ntt_stage[0].g_r2.g_first.g_add_first.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_add_first.upset_live(g_ntt_stage[0].g_r2.g_first.g_add_first.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[0].g_r2.g_first.g_add_first.upset_middle_note(ntt_point);
               end
               1: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[0].g_r2.g_first.g_sub_first.upset_live(g_ntt_stage[0].g_r2.g_first.g_sub_first.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_sub_first.upset_live(g_ntt_stage[0].g_r2.g_first.g_sub_first.upset_stage(ntt_point));
                 g_ntt_stage[0].g_r2.g_first.g_sub_first.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_sub_first.upset_live(g_ntt_stage[0].g_r2.g_first.g_sub_first.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[0].g_r2.g_first.g_sub_first.upset_middle_note(ntt_point);
               end
               2: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[0].g_r2.g_first.g_mul.upset_live(g_ntt_stage[0].g_r2.g_first.g_mul.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_mul.upset_live(g_ntt_stage[0].g_r2.g_first.g_mul.upset_stage(ntt_point));
                 g_ntt_stage[0].g_r2.g_first.g_mul.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_mul.upset_live(g_ntt_stage[0].g_r2.g_first.g_mul.upset_stage(ntt_point));
+                if (ntt_live && g_ntt_stage[0].g_r2.g_first.g_mul.upset_is_qinv(ntt_point)) begin
+                  rule_open[U_NTT] = 1;
+                  ntt_done = 1;
+                  g_ntt_stage[0].g_r2.g_first.g_mul.upset_qinv_kept(ntt_point, kept, t_low, m_seen, m_expected);
+                  qinv_rule(U_NTT, kept, t_low, m_seen, m_expected);
+                end
               end
               3: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[0].g_r2.g_first.g_add_second.upset_live(g_ntt_stage[0].g_r2.g_first.g_add_second.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_add_second.upset_live(g_ntt_stage[0].g_r2.g_first.g_add_second.upset_stage(ntt_point));
                 g_ntt_stage[0].g_r2.g_first.g_add_second.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_add_second.upset_live(g_ntt_stage[0].g_r2.g_first.g_add_second.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[0].g_r2.g_first.g_add_second.upset_middle_note(ntt_point);
               end
               4: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[0].g_r2.g_first.g_sub_second.upset_live(g_ntt_stage[0].g_r2.g_first.g_sub_second.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_sub_second.upset_live(g_ntt_stage[0].g_r2.g_first.g_sub_second.upset_stage(ntt_point));
                 g_ntt_stage[0].g_r2.g_first.g_sub_second.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[0].g_r2.g_first.g_sub_second.upset_live(g_ntt_stage[0].g_r2.g_first.g_sub_second.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[0].g_r2.g_first.g_sub_second.upset_middle_note(ntt_point);
               end
               default: begin
                 `LMF_UPSET_WAIT_LIVE(dut.u_ntt.u_core.g_unit[unit_index].u_first.u_bfly.g_input.valid_reg)
@@ -423,30 +478,40 @@ module lmf_top_upset #(
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_add_first.upset_live(g_ntt_stage[1].g_r2.g_second.g_add_first.upset_stage(ntt_point));
                 g_ntt_stage[1].g_r2.g_second.g_add_first.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_add_first.upset_live(g_ntt_stage[1].g_r2.g_second.g_add_first.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[1].g_r2.g_second.g_add_first.upset_middle_note(ntt_point);
               end
               1: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[1].g_r2.g_second.g_sub_first.upset_live(g_ntt_stage[1].g_r2.g_second.g_sub_first.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_sub_first.upset_live(g_ntt_stage[1].g_r2.g_second.g_sub_first.upset_stage(ntt_point));
                 g_ntt_stage[1].g_r2.g_second.g_sub_first.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_sub_first.upset_live(g_ntt_stage[1].g_r2.g_second.g_sub_first.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[1].g_r2.g_second.g_sub_first.upset_middle_note(ntt_point);
               end
               2: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[1].g_r2.g_second.g_mul.upset_live(g_ntt_stage[1].g_r2.g_second.g_mul.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_mul.upset_live(g_ntt_stage[1].g_r2.g_second.g_mul.upset_stage(ntt_point));
                 g_ntt_stage[1].g_r2.g_second.g_mul.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_mul.upset_live(g_ntt_stage[1].g_r2.g_second.g_mul.upset_stage(ntt_point));
+                if (ntt_live && g_ntt_stage[1].g_r2.g_second.g_mul.upset_is_qinv(ntt_point)) begin
+                  rule_open[U_NTT] = 1;
+                  ntt_done = 1;
+                  g_ntt_stage[1].g_r2.g_second.g_mul.upset_qinv_kept(ntt_point, kept, t_low, m_seen, m_expected);
+                  qinv_rule(U_NTT, kept, t_low, m_seen, m_expected);
+                end
               end
               3: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[1].g_r2.g_second.g_add_second.upset_live(g_ntt_stage[1].g_r2.g_second.g_add_second.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_add_second.upset_live(g_ntt_stage[1].g_r2.g_second.g_add_second.upset_stage(ntt_point));
                 g_ntt_stage[1].g_r2.g_second.g_add_second.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_add_second.upset_live(g_ntt_stage[1].g_r2.g_second.g_add_second.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[1].g_r2.g_second.g_add_second.upset_middle_note(ntt_point);
               end
               4: begin
                 `LMF_UPSET_WAIT_LIVE(g_ntt_stage[1].g_r2.g_second.g_sub_second.upset_live(g_ntt_stage[1].g_r2.g_second.g_sub_second.upset_stage(ntt_point)))
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_sub_second.upset_live(g_ntt_stage[1].g_r2.g_second.g_sub_second.upset_stage(ntt_point));
                 g_ntt_stage[1].g_r2.g_second.g_sub_second.upset(ntt_point, ntt_live);
                 ntt_live = g_ntt_stage[1].g_r2.g_second.g_sub_second.upset_live(g_ntt_stage[1].g_r2.g_second.g_sub_second.upset_stage(ntt_point));
+                if (rule[U_NTT] == R_CHECK_ONLY) evidence[U_NTT] = g_ntt_stage[1].g_r2.g_second.g_sub_second.upset_middle_note(ntt_point);
               end
               default: begin
                 `LMF_UPSET_WAIT_LIVE(dut.u_ntt.u_core.g_unit[unit_index].u_second.u_bfly.g_input.valid_reg)
@@ -471,11 +536,21 @@ module lmf_top_upset #(
       end
       always @(ntt_request) begin
         int waited;
+        bit kept;
+        logic [31:0] t_low;
+        logic [31:0] m_seen;
+        logic [31:0] m_expected;
         if (ntt_site == S_NTT_TWMUL && ntt_index == unit_index) begin
           `LMF_UPSET_WAIT_LIVE(g_mul.upset_live(g_mul.upset_stage(ntt_point)))
           ntt_live = g_mul.upset_live(g_mul.upset_stage(ntt_point));
           g_mul.upset(ntt_point, ntt_live);
           ntt_live = g_mul.upset_live(g_mul.upset_stage(ntt_point));
+          if (ntt_live && g_mul.upset_is_qinv(ntt_point)) begin
+            rule_open[U_NTT] = 1;
+            ntt_done = 1;
+            g_mul.upset_qinv_kept(ntt_point, kept, t_low, m_seen, m_expected);
+            qinv_rule(U_NTT, kept, t_low, m_seen, m_expected);
+          end
           ntt_done = 1;
         end
       end
@@ -489,11 +564,21 @@ module lmf_top_upset #(
 `undef UPSET_TARGET
       always @(ntt_request) begin
         int waited;
+        bit kept;
+        logic [31:0] t_low;
+        logic [31:0] m_seen;
+        logic [31:0] m_expected;
         if (ntt_site == S_NTT_IOTA) begin
           `LMF_UPSET_WAIT_LIVE(upset_live(upset_stage(ntt_point)))
           ntt_live = upset_live(upset_stage(ntt_point));
           upset(ntt_point, ntt_live);
           ntt_live = upset_live(upset_stage(ntt_point));
+          if (ntt_live && upset_is_qinv(ntt_point)) begin
+            rule_open[U_NTT] = 1;
+            ntt_done = 1;
+            upset_qinv_kept(ntt_point, kept, t_low, m_seen, m_expected);
+            qinv_rule(U_NTT, kept, t_low, m_seen, m_expected);
+          end
           ntt_done = 1;
         end
       end
@@ -539,6 +624,14 @@ module lmf_top_upset #(
     if (perm_site == S_PERM_NET) begin
       perm_live = dut.u_perm.u_net.valid_reg;
       dut.u_perm.u_net.lanes_reg[perm_point] = !dut.u_perm.u_net.lanes_reg[perm_point];
+
+      // Only AUTO_COEF reads the sign and page index, and an operation holds the unit until its
+      // last row has been written.
+      if (perm_point % SLOT_BITS >= `LMF_LANE_W && !dut.u_perm.op_coef) begin
+        rule[U_PERM] = R_TAG_UNUSED;
+        evidence[U_PERM] = $sformatf("lane %0d tag bit %0d, op_coef low", perm_point / SLOT_BITS,
+                                     perm_point % SLOT_BITS - `LMF_LANE_W);
+      end
     end else begin
       perm_live = dut.u_perm.u_rot.valid_reg;
       dut.u_perm.u_rot.lanes_reg[perm_point] = !dut.u_perm.u_rot.lanes_reg[perm_point];
@@ -635,6 +728,8 @@ module lmf_top_upset #(
       upset_site[index] = S_SPM;
       upset_contexts[index] = '0;
       upset_detail[index] = spm_lane * 256 + spm_bank * 64 + spm_bit;
+      upset_cycle[index] = cycle;
+      upset_rule[index] = R_NONE;
       if (!spm_live) upset_outcome[index] = O_IDLE;
       else if (spm_corrected) upset_outcome[index] = O_CORRECTED;
       else begin
@@ -672,6 +767,8 @@ module lmf_top_upset #(
       end else if (mau_site == S_MAU_ADD) mau_point = 1 + draw(g_mau_lane[0].g_add.UPSET_POINTS - 1, state);
       else mau_point = draw(`LMF_LANE_W, state);
       mau_done = 0;
+      rule[U_MAU] = R_NONE;
+      evidence[U_MAU] = "";
       ->mau_request;
       wait (mau_done || stop);
       if (!mau_done) break;
@@ -683,6 +780,8 @@ module lmf_top_upset #(
   initial begin
     int state;
     int pick;
+    int mid_q;
+    int mid_end;
     wait (run);
     state = seed * 16 + U_NTT;
     while (budget_left()) begin
@@ -721,6 +820,15 @@ module lmf_top_upset #(
         default: ntt_point = draw(ROW_BITS, state);
       endcase
       ntt_done = 0;
+      rule[U_NTT] = R_NONE;
+      evidence[U_NTT] = "";
+
+      // The four adders of a butterfly share the layout of their middle registers.
+      mid_q = g_ntt_unit[0].g_ntt_stage[0].g_r2.g_first.g_add_first.UPSET_MID_Q;
+      mid_end = g_ntt_unit[0].g_ntt_stage[0].g_r2.g_first.g_add_first.UPSET_RESULT;
+      if (ntt_site == S_NTT_BFLY && ntt_part != 2 && ntt_part != 5 && ntt_point >= mid_q &&
+          ntt_point < mid_end)
+        rule[U_NTT] = R_CHECK_ONLY;
       ->ntt_request;
       wait (ntt_done || stop);
       if (!ntt_done) break;
@@ -740,6 +848,8 @@ module lmf_top_upset #(
       perm_site = draw(2, state) == 0 ? S_PERM_NET : S_PERM_ROT;
       perm_point = draw(perm_site == S_PERM_NET ? NET_BITS : ROW_BITS, state);
       perm_done = 0;
+      rule[U_PERM] = R_NONE;
+      evidence[U_PERM] = "";
       ->perm_request;
       wait (perm_done || stop);
       if (!perm_done) break;
@@ -759,6 +869,8 @@ module lmf_top_upset #(
       scale_lane  = draw(SCALE_LANES, state);
       scale_point = draw(g_scale_lane[0].g_lane.UPSET_POINTS, state);
       scale_done  = 0;
+      rule[U_SCALE] = R_NONE;
+      evidence[U_SCALE] = "";
       ->scale_request;
       wait (scale_done || stop);
       if (!scale_done) break;
@@ -783,6 +895,24 @@ module lmf_top_upset #(
     endcase
   endfunction
 
+  function automatic string rule_name(input int rule_index);
+    case (rule_index)
+      R_CHECK_ONLY: return "read only by the range check";
+      R_M_KEPT: return "m unchanged";
+      R_TAG_UNUSED: return "tag not read outside AUTO_COEF";
+      default: return "no rule";
+    endcase
+  endfunction
+
+  function automatic string outcome_name(input int outcome);
+    case (outcome)
+      O_SILENT: return "silent";
+      O_CONTAINED: return "contained";
+      O_MASKED: return "masked";
+      default: return "no effect";
+    endcase
+  endfunction
+
   always @(posedge report) begin
     int outcome;
     int lane_live;
@@ -793,13 +923,15 @@ module lmf_top_upset #(
     repeat (2) @(negedge clk);
 
     // An upset that no check caught is silent when a context it could reach returned a wrong
-    // result with an OK record, and contained when such a context ended with a fault.
+    // result with an OK record, and contained when such a context ended with a fault. Otherwise it
+    // is masked only when one of the masking rules held.
     for (int index = 0; index < injected; index++) begin
       outcome = upset_outcome[index];
       if (outcome == O_NO_EFFECT || outcome == O_IDLE) begin
         if ((upset_contexts[index] & wrong) != '0) outcome = O_SILENT;
         else if ((upset_contexts[index] & faulted) != '0 && outcome == O_NO_EFFECT)
           outcome = O_CONTAINED;
+        else if (outcome == O_NO_EFFECT && upset_rule[index] != R_NONE) outcome = O_MASKED;
       end
       upset_outcome[index] = outcome;
       counts[upset_site[index]][outcome]++;
@@ -808,13 +940,13 @@ module lmf_top_upset #(
     for (int k = 0; k < OUTCOMES; k++) total[k] = 0;
     lane_live = 0;
     lane_retried = 0;
-    $display("upsets: %-28s %9s %8s %9s %6s %9s %6s %8s %5s", "site", "corrected", "retried",
-             "contained", "idle", "no-effect", "silent", "uncorr", "lost");
+    $display("upsets: %-28s %9s %8s %9s %6s %6s %9s %6s %8s %5s", "site", "corrected", "retried",
+             "contained", "idle", "masked", "no-effect", "silent", "uncorr", "lost");
     for (int site = 0; site < SITES; site++) begin
-      $display("upsets: %-28s %9d %8d %9d %6d %9d %6d %8d %5d", site_name(site),
+      $display("upsets: %-28s %9d %8d %9d %6d %6d %9d %6d %8d %5d", site_name(site),
                counts[site][O_CORRECTED], counts[site][O_RETRIED], counts[site][O_CONTAINED],
-               counts[site][O_IDLE], counts[site][O_NO_EFFECT], counts[site][O_SILENT],
-               counts[site][O_UNCORRECTED], counts[site][O_LOST]);
+               counts[site][O_IDLE], counts[site][O_MASKED], counts[site][O_NO_EFFECT],
+               counts[site][O_SILENT], counts[site][O_UNCORRECTED], counts[site][O_LOST]);
       for (int k = 0; k < OUTCOMES; k++) total[k] += counts[site][k];
       if (site != S_SPM) begin
         lane_live += counts[site][O_RETRIED] + counts[site][O_CONTAINED] +
@@ -822,9 +954,9 @@ module lmf_top_upset #(
         lane_retried += counts[site][O_RETRIED];
       end
     end
-    $display("upsets: %-28s %9d %8d %9d %6d %9d %6d %8d %5d", "total", total[O_CORRECTED],
-             total[O_RETRIED], total[O_CONTAINED], total[O_IDLE], total[O_NO_EFFECT],
-             total[O_SILENT], total[O_UNCORRECTED], total[O_LOST]);
+    $display("upsets: %-28s %9d %8d %9d %6d %6d %9d %6d %8d %5d", "total", total[O_CORRECTED],
+             total[O_RETRIED], total[O_CONTAINED], total[O_IDLE], total[O_MASKED],
+             total[O_NO_EFFECT], total[O_SILENT], total[O_UNCORRECTED], total[O_LOST]);
     $display("upsets: %0d placed of %0d, %0d live lane upsets, %0d caught and retried", injected,
              budget, lane_live, lane_retried);
 
@@ -847,13 +979,14 @@ module lmf_top_upset #(
       failures++;
     end
     for (int index = 0; index < injected; index++) begin
-      if (upset_outcome[index] == O_SILENT || upset_outcome[index] == O_CONTAINED ||
-          upset_outcome[index] == O_NO_EFFECT)
-        $display("upset %0d: %s, instance %0d point %0d, contexts 0x%04h, %s", index,
-                 site_name(upset_site[index]), upset_detail[index] / 4096,
-                 upset_detail[index] % 4096, upset_contexts[index],
-                 upset_outcome[index] == O_SILENT ? "silent" :
-                 upset_outcome[index] == O_CONTAINED ? "contained" : "no effect");
+      outcome = upset_outcome[index];
+      if (outcome == O_SILENT || outcome == O_CONTAINED ||
+          outcome == O_NO_EFFECT || outcome == O_MASKED)
+        $display("upset %0d: %s, instance %0d point %0d, cycle %0d, contexts 0x%04h, %s (%s%s%s)",
+                 index, site_name(upset_site[index]), upset_detail[index] / 4096,
+                 upset_detail[index] % 4096, upset_cycle[index], upset_contexts[index],
+                 outcome_name(outcome), rule_name(upset_rule[index]),
+                 upset_evidence[index] == "" ? "" : ", ", upset_evidence[index]);
     end
     finished = 1;
   end
