@@ -73,7 +73,7 @@ module lmf_top_upset #(
   localparam int SCALE_LANES = 4;
   localparam int ROW_BITS = LANES * `LMF_LANE_W;
   localparam int SLOT_BITS = `LMF_LANE_W + `LMF_PERM_TAG_W(LANES);  // word and tag of one lane
-  localparam int NET_BITS = LANES * (`LMF_LANE_W + `LMF_TAG_W);
+  localparam int NET_BITS = LANES * SLOT_BITS;
   localparam int LIVE_TIMEOUT = 20000;
   localparam int LIVE_WAIT = 1000;
   localparam int RESOLVE_TIMEOUT = 200000;
