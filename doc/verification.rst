@@ -1458,7 +1458,8 @@ Sites
      - ``out_valid_reg``
      - write-port recheck
    * - permutation network
-     - one bit of ``u_perm.u_net.lanes_reg`` (word, residue, poison and lane tag)
+     - one bit of ``u_perm.u_net.lanes_reg``, 51 bits per lane at 16 lanes (40 of word, residue
+       and poison, and the 11-bit sign and page tag of ``LMF_PERM_TAG_W``)
      - ``valid_reg``
      - residue check of the subtractors, then the write-port recheck
    * - permutation rotator
@@ -1482,7 +1483,7 @@ the scratchpad, 50 for the MAU and 20 for the other units) and until its unit ha
 in flight, then draws a site, an instance and a point. The upset is placed in the first cycle in
 which the point holds a live word, just after the rising edge, and the logic runs on from the wrong
 value. A point that holds no live word within 1,000 cycles is upset all the same and counted as
-masked. ``+upset_gap_spm``, ``+upset_gap_mau``, ``+upset_gap_ntt``, ``+upset_gap_perm`` and
+idle. ``+upset_gap_spm``, ``+upset_gap_mau``, ``+upset_gap_ntt``, ``+upset_gap_perm`` and
 ``+upset_gap_scale`` override the gaps. The four tests set the scratchpad gap to 500 and the MAU gap
 to 25, so that every run places its 500 upsets before the stream ends. The processes share the run's
 budget of 500 upsets.
@@ -1508,11 +1509,13 @@ Classes
    * - contained
      - the reissue failed too, or a context that the upset could reach ended with a fault record
        (``LMF_FAULT_RESIDUE`` or ``LMF_FAULT_UNCORR``)
-   * - idle (masked)
+   * - idle
      - the point held no live word (a scratchpad force with no read, or no operation in flight)
-   * - no effect (masked)
-     - a live word was flipped, no check fired, and every record and result of the contexts in flight
-       equals the model
+   * - masked
+     - a live word was flipped, no check fired, every record and result of the contexts in flight
+       equals the model, and one of the masking rules below held
+   * - no effect
+     - as masked, but no masking rule held
    * - silent
      - no check fired, and a context in flight returned an OK record with a result that differs from
        the model
@@ -1525,21 +1528,58 @@ dropped. Any other fault code fails the run. ``campaign_compare`` compares each 
 the model, and a difference after an OK record fails the run and marks the context. ``campaign_end``
 prints the table and fails the run when an upset is silent, when a scratchpad upset is uncorrected,
 when fewer than 99 % of the live lane upsets (retried, contained, no effect and silent) are caught
-and retried, or when fewer than 500 upsets were placed before the stream ended.
+and retried, or when fewer than 500 upsets were placed before the stream ended. Idle and masked
+upsets are counted apart and are not live lane upsets.
+
+Masking rules
+^^^^^^^^^^^^^
+
+An upset that no check caught and that left every result equal to the model is masked only when the
+injector itself finds one of the rules below to hold. Any other such upset stays a live lane upset
+under no effect, so an upset that should have been caught but had no visible effect still counts
+against the 99 %. The run prints every masked and no-effect upset with its cycle, its point and what
+the injector saw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - decided by the injector
+     - reason
+   * - read only by the range check
+     - the point is a bit of ``g_middle.q_mid_reg`` in one of the four adders and subtractors of a
+       butterfly
+     - The sum, its correction and its residue are formed from the modulus at the input, so the
+       middle-stage copy feeds the range comparator and nothing else. A flipped bit either raises
+       the bound, which a correct word passes, or lowers it, which can only fail a correct word and
+       cause a retry.
+   * - m unchanged
+     - the point is a bit of ``qinv_reg`` in a Montgomery multiplier. When the word reaches stage 3
+       the injector computes T qinv mod 2^32 from ``t_reg[3]`` and the unflipped qinv, and two
+       cycles later finds that value in ``m_reg``
+     - qinv is read only by the products that form m. Flipping bit k adds or removes
+       T 2^k mod 2^32, which is zero when the low 32 - k bits of T are zero (T even for bit 31).
+       With m unchanged, the later stages of the multiplier see the word as it was.
+   * - tag not read outside ``AUTO_COEF``
+     - the point is a tag bit (sign or page index) of ``u_perm.u_net.lanes_reg`` and ``op_coef``
+       of the permutation unit is low at the upset
+     - The merge reads the sign and the write buffer reads the page index only for ``AUTO_COEF``.
+       For every other operation the tags are carried as zeros and dropped. The unit accepts an
+       operation only when the previous one has written its last row, so ``op_coef`` at the upset
+       belongs to the row that was flipped.
+
+The rules are not applied to an upset that left a wrong result or a fault record. Such an upset is
+silent or contained whatever its point.
 
 Results
 ^^^^^^^
 
-We ran ``taskset -c 2-7 dv/scripts/run_all.sh build/r2 dv/top/top_upset_campaign_1
-dv/top/top_upset_campaign_2 dv/top/top_upset_campaign_3 dv/top/top_upset_campaign_4
-dv/top/top_mixed_stream`` on the committed RTL, and the figures below are from that run. The
-command also named four tests of other sizes, which we stopped before their builds finished, so the
-runner printed no summary and the results were read from each test's ``run.log``. The CPU time is
-Verilator's own figure for each simulation, on a host loaded by other builds. ``top_mixed_stream``
-passed on the same build. ``top_contain_uncorr``, ``top_contain_uncorr_stored``,
-``top_contain_poison_refill`` and ``top_ext_product_1024`` passed on a build of the RTL without the
-permutation tag parity, which was later taken out again. The runs of ``make test`` on the merged tree
-are in the status table.
+We ran ``taskset -c 2-7 dv/scripts/run_all.sh build/r3 dv/top/top_upset_campaign_1
+dv/top/top_upset_campaign_2 dv/top/top_upset_campaign_3 dv/top/top_upset_campaign_4 dv/unit/modmul
+dv/unit/bfly dv/unit/mau`` on the committed RTL, and the figures below are from that run. The CPU
+time is Verilator's own figure for each simulation, on a host loaded by other builds.
+``top_mixed_stream``, ``top_ext_product_1024`` and ``top_contain_shared_fill`` passed on a build of
+the same sources before the last change to the qinv rule, which they do not use.
 
 .. list-table:: Upsets by site and class, four runs of 500
    :header-rows: 1
@@ -1549,11 +1589,13 @@ are in the status table.
      - retried
      - contained
      - idle
+     - masked
      - no effect
      - silent
      - total
    * - scratchpad read data
      - 1,097
+     - 0
      - 0
      - 0
      - 0
@@ -1567,10 +1609,12 @@ are in the status table.
      - 0
      - 3
      - 0
+     - 0
      - 456
    * - MAU adder
      - 0
      - 144
+     - 0
      - 0
      - 0
      - 0
@@ -1583,6 +1627,7 @@ are in the status table.
      - 0
      - 0
      - 0
+     - 0
      - 132
    * - NTT butterfly
      - 0
@@ -1590,6 +1635,7 @@ are in the status table.
      - 0
      - 0
      - 4
+     - 0
      - 0
      - 30
    * - NTT twiddle multiplier
@@ -1599,10 +1645,12 @@ are in the status table.
      - 2
      - 0
      - 0
+     - 0
      - 16
    * - NTT row twiddle multiplier
      - 0
      - 2
+     - 0
      - 0
      - 0
      - 0
@@ -1615,18 +1663,21 @@ are in the status table.
      - 0
      - 0
      - 0
+     - 0
      - 10
    * - permutation network
      - 0
-     - 11
+     - 12
      - 0
      - 0
-     - 3
+     - 2
+     - 0
      - 0
      - 14
    * - permutation rotator
      - 0
      - 22
+     - 0
      - 0
      - 0
      - 0
@@ -1639,13 +1690,15 @@ are in the status table.
      - 0
      - 0
      - 0
+     - 0
      - 77
    * - total
      - 1,097
-     - 891
+     - 892
      - 0
      - 2
-     - 10
+     - 9
+     - 0
      - 0
      - 2,000
 
@@ -1654,62 +1707,105 @@ are in the status table.
 
    * - test
      - placed
+     - masked
      - live lane upsets retried
      - cycles
      - CPU time
      - result
    * - ``top_upset_campaign_1``
      - 500
-     - 223 of 226 (98.7 %)
+     - 3
+     - 223 of 223 (100 %)
      - 215,631
-     - 89 s
-     - fail, known failing
+     - 91 s
+     - pass
    * - ``top_upset_campaign_2``
      - 500
-     - 224 of 226 (99.1 %)
-     - 213,444
-     - 91 s
+     - 1
+     - 225 of 225 (100 %)
+     - 213,614
+     - 87 s
      - pass
    * - ``top_upset_campaign_3``
      - 500
-     - 222 of 224 (99.1 %)
+     - 2
+     - 222 of 222 (100 %)
      - 202,512
-     - 88 s
+     - 85 s
      - pass
    * - ``top_upset_campaign_4``
      - 500
-     - 222 of 225 (98.7 %)
+     - 3
+     - 222 of 222 (100 %)
      - 218,571
-     - 93 s
-     - fail, known failing
+     - 89 s
+     - pass
 
-Over the four runs 891 of 901 live lane upsets (98.9 %) were caught and retried, short of the 99 %
-target, and runs 1 and 4 fail it. Every scratchpad upset was corrected, no upset was silent and no
-context faulted. Every upset that was not retried left the results equal to the model, and each is
-one of the three kinds below. All three are true masking, since the flipped bit cannot change the
-word that the unit writes.
+Every scratchpad upset was corrected, no upset was silent, no context faulted and every live lane
+upset was caught and retried. The nine masked upsets are listed below with what the injector saw.
+Upset numbers count from 0 within a run, and the cycle is that of the upset.
 
-- The middle-stage modulus register ``g_middle.q_mid_reg`` of the NTT butterflies' adders and
-  subtractors feeds only the range check. The sum and its correction use the modulus at the input,
-  so a flipped bit can only raise the bound for one word (bit 31 is above every q) or lower it,
-  which at worst gives a false failure and a retry.
-- In the MAU multiplier, bit k of ``qinv_reg`` changes m = T * qinv mod 2^32 by T * 2^k mod 2^32,
-  which is zero when the low 32 - k bits of T are zero (T even for bit 31, T a multiple of 64 for
-  bit 26, and any zero operand). m is then unchanged, and so is the product. For any other T the
-  low-half check fails.
-- The tag bits of the permutation network's ``lanes_reg`` (sign and page index) are read only by
-  ``AUTO_COEF``, which the stream does not run. Other operations carry them as zeros. An
-  ``AUTO_COEF`` tag upset has no check (see the known issues of the README).
+.. list-table:: Masked upsets
+   :header-rows: 1
 
-These upsets count as live lane upsets, so a run can fall short of the 99 % target on masking alone.
+   * - run, upset
+     - point
+     - cycle
+     - rule and what the injector saw
+   * - 1, 357
+     - MAU ``g_lane[6]``, ``qinv_reg[3]`` bit 31
+     - 128,489
+     - m unchanged: T low 0x2ff8db00 (even), m 0x15372500 with either qinv
+   * - 1, 407
+     - ``g_unit[1].u_first``, ``u_add_second``, ``q_mid_reg`` bit 5
+     - 140,926
+     - range check only: q 0x7ffe9001 read as 0x7ffe9021, word 0x3385209
+   * - 1, 468
+     - ``u_net.lanes_reg`` lane 0, tag bit 3
+     - 157,040
+     - tag not read: ``op_coef`` low
+   * - 2, 431
+     - ``g_unit[2].u_second``, ``u_sub_first``, ``q_mid_reg`` bit 21
+     - 145,794
+     - range check only: q 0x7ffe8801 read as 0x7fde8801, word 0x4f290907
+   * - 3, 333
+     - ``g_unit[0].u_second``, ``u_sub_second``, ``q_mid_reg`` bit 8
+     - 120,435
+     - range check only: q 0x7fffd801 read as 0x7fffd901, word 0x1d2b4e98
+   * - 3, 426
+     - MAU ``g_lane[3]``, ``qinv_reg[3]`` bit 31
+     - 145,355
+     - m unchanged: T low 0x8b0b2ce6 (even), m 0x1e6a331a with either qinv
+   * - 4, 117
+     - ``u_net.lanes_reg`` lane 0, tag bit 0
+     - 60,774
+     - tag not read: ``op_coef`` low
+   * - 4, 409
+     - ``g_unit[2].u_first``, ``u_sub_second``, ``q_mid_reg`` bit 31
+     - 141,922
+     - range check only: q 0x7fffd801 read as 0xffffd801, word 0x6ea0c46c
+   * - 4, 433
+     - MAU ``g_lane[4]``, ``qinv_reg[2]`` bit 31
+     - 148,580
+     - m unchanged: T low 0xad4b0bca (even), m 0x07c29436 with either qinv
 
-The classification has three limits. An upset that no check catches is matched to a context fault
+Each q_mid_reg upset left the word below both bounds, so the range check passed the correct word.
+Before the masking rules and the full draw over the network lanes, the injector on main classed 11
+upsets of the same four seeds as no effect (runs 1 and 4 then retried 222 of 225 and 221 of 225).
+They were the same kinds of point: four ``q_mid_reg`` bits, three ``qinv_reg`` bits 31 and four
+network tag bits. The MAU and NTT upsets fall on the same lanes and points in both runs. The
+permutation upsets differ, because the wider draw changes the network points and with them the
+numbering of later upsets.
+
+The classification has two limits. An upset that no check catches is matched to a context fault
 only by the contexts that had micro-operations in flight in its unit, so a fault caused by one upset
 is also charged to any other undetected upset of the same context. The twiddle multipliers above the
 first three eighths are used only in radix-2 and scaling passes, which a stream at N = 1,024 does
-not run, so upsets drawn there are mostly idle. The injector draws permutation network points below
-16 x 45 (from ``LMF_TAG_W``, not the permutation tag width), so the last lanes of ``lanes_reg`` are
-never drawn.
+not run, so upsets drawn there are mostly idle.
+
+The stream runs no ``AUTO_COEF``, so the tag bits of the lane network are never read in these runs
+and every tag upset is masked. No check covers the tags when ``AUTO_COEF`` runs, which the campaign
+does not reach.
 
 Test runs
 ---------
