@@ -1397,7 +1397,9 @@ one by what the block did about it. It runs as four top-level tests, ``top_upset
 ``top_upset_campaign_4``, each with 500 upsets, so that every run stays short. The stream and the
 expected images come from ``campaign_case`` in ``dv/top/common/campaign_cases.py``, and the
 injector is the module ``lmf_top_upset`` (``dv/top/common/lmf_top_upset.sv``), which the harness
-instantiates from ``lmf_top_campaign.svh``.
+instantiates from ``lmf_top_campaign.svh``. The TFHE jobs are built by ``TfheStream`` in
+``cases.py``, as in ``top_mixed_stream``, except that the campaign's jobs take their selector keys
+from a pool of four in key memory.
 
 Each run has 12 contexts, each running two or three jobs of one kind, rung in a random order with
 random latency and backpressure on both masters: TFHE external products and CMUX at N = 1,024
@@ -1410,8 +1412,9 @@ The injector is built only into the 16-lane, 2,048-page harness, and it does not
 says ``campaign_start``, so the other builds do not elaborate it. In that build the nets that it
 forces (the scratchpad code words and the correction selects of the include files) carry
 Verilator's force logic in every test. We did not measure that cost against a build without the
-injector. ``top_mixed_stream`` took 36 s of CPU for its 93,094 cycles on it. The RTL is unchanged. Registers are flipped by hierarchical assignment with the tasks of
-``dv/upset/``, and the scratchpad code word is forced on a net for one cycle.
+injector. ``top_mixed_stream`` took 44 s of CPU for its 110,973 cycles on it. The RTL is
+unchanged. Registers are flipped by hierarchical assignment with the tasks of ``dv/upset/``, and the
+scratchpad code word is forced on a net for one cycle.
 
 Sites
 ^^^^^
@@ -1574,12 +1577,12 @@ silent or contained whatever its point.
 Results
 ^^^^^^^
 
-We ran ``taskset -c 2-7 dv/scripts/run_all.sh build/r3 dv/top/top_upset_campaign_1
-dv/top/top_upset_campaign_2 dv/top/top_upset_campaign_3 dv/top/top_upset_campaign_4 dv/unit/modmul
-dv/unit/bfly dv/unit/mau`` on the committed RTL, and the figures below are from that run. The CPU
-time is Verilator's own figure for each simulation, on a host loaded by other builds.
-``top_mixed_stream``, ``top_ext_product_1024`` and ``top_contain_shared_fill`` passed on a build of
-the same sources before the last change to the qinv rule, which they do not use.
+We ran ``taskset -c 2-7 dv/scripts/run_all.sh build/final dv/top/top_upset_campaign_1
+dv/top/top_upset_campaign_2 dv/top/top_upset_campaign_3 dv/top/top_upset_campaign_4
+dv/top/top_mixed_stream dv/top/top_ext_product_1024 dv/top/top_contain_shared_fill dv/unit/modmul
+dv/unit/bfly dv/unit/mau`` on the committed RTL, and the figures below are from that run. All 13
+runs passed. The CPU time is Verilator's own figure for each simulation, on a host loaded by other
+builds.
 
 .. list-table:: Upsets by site and class, four runs of 500
    :header-rows: 1
@@ -1717,28 +1720,28 @@ the same sources before the last change to the qinv rule, which they do not use.
      - 3
      - 223 of 223 (100 %)
      - 215,631
-     - 91 s
+     - 86 s
      - pass
    * - ``top_upset_campaign_2``
      - 500
      - 1
      - 225 of 225 (100 %)
      - 213,614
-     - 87 s
+     - 86 s
      - pass
    * - ``top_upset_campaign_3``
      - 500
      - 2
      - 222 of 222 (100 %)
      - 202,512
-     - 85 s
+     - 79 s
      - pass
    * - ``top_upset_campaign_4``
      - 500
      - 3
      - 222 of 222 (100 %)
      - 218,571
-     - 89 s
+     - 86 s
      - pass
 
 Every scratchpad upset was corrected, no upset was silent, no context faulted and every live lane
