@@ -642,6 +642,47 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        cycles each, the single-product latency printed, and the result
      - Verilator
 
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
+
+Every other test starts from the values that Verilator gives a variable without a reset, which are
+zeros by default. The ``top_rand_init`` tests run existing cases from random values instead. The
+harness build is built with Verilator's default ``--x-initial unique``, so every variable without an
+initializer, in the design and in the testbench, is set by the run-time model, and each test passes
+``+verilator+rand+reset+2`` with a fixed ``+verilator+seed+N`` in its ``args``. The RAM models
+behind the wrappers start from random contents as well. The tests reuse the shared 16-lane builds of
+their sizes, so no harness build is added, and they run in Verilator only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - LANES, PAGES
+     - seed
+   * - ``top_rand_init_reset_1`` to ``_3``
+     - ``top_reset``
+     - 16, 256
+     - 1017, 2017, 3017
+   * - ``top_rand_init_regs_1``, ``_2``
+     - ``top_regs``
+     - 16, 256
+     - 1029, 2029
+   * - ``top_rand_init_mixed_1`` to ``_3``
+     - ``top_mixed_stream``
+     - 16, 2,048
+     - 1041, 2041, 3041
+
+Each ``prep.py`` calls the case of the original test, so the checks are those of the table above,
+including the reset outputs in reset and in the first cycle after it, the reset values of the
+registers and the results of the mixed job stream. A failure means that some control state is not
+reset, and it is a design bug.
+
+The harness and the bus models set every variable they read before its first use, at its
+declaration, in an ``initial`` block or under reset (the open burst tables, the read and write
+queues of the memory model among them). We checked this by
+reading their declarations.
+
 Containment checks
 ~~~~~~~~~~~~~~~~~~
 
