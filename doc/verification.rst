@@ -678,6 +678,10 @@ including the reset outputs in reset and in the first cycle after it, the reset 
 registers and the results of the mixed job stream. A failure means that some control state is not
 reset, and it is a design bug.
 
+All eight tests passed on the current RTL in one run of ``dv/scripts/run_all.sh`` over the eight
+directories, which built the 16-lane harness once at 256 pages and once at 2,048 pages. So no
+control state that these cases reach was found without its reset.
+
 The harness and the bus models set every variable they read before its first use, at its
 declaration, in an ``initial`` block or under reset (the open burst tables, the read and write
 queues of the memory model among them). We checked this by
