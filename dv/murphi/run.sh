@@ -3,6 +3,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/murphi}
+limit=${MODEL_TIMEOUT:-600}
 mkdir -p "$out"
 
 if ! command -v rumur > /dev/null; then
@@ -11,16 +12,17 @@ if ! command -v rumur > /dev/null; then
 fi
 
 # In the message model a state with no enabled rule is a deadlock. The
-# pipeline model is clocked, so there a cycle that changes nothing, whatever
-# its inputs, is one.
+# clocked models report one as a cycle that changes nothing, whatever its
+# inputs. A model that is still running after the time limit fails.
 status=0
-for entry in sb_mmu_messages:stuck sb_mmu_pipeline:stuttering; do
+for entry in sb_mmu_messages:stuck sb_mmu_pipeline:stuttering mmu_ctl_pipeline:stuttering \
+    key_twiddle_slots:stuttering; do
   name=${entry%%:*}
   mode=${entry##*:}
   log=$out/$name.log
   : > "$log"
 
-  if ! rumur --threads 2 --colour off --deadlock-detection "$mode" \
+  if ! rumur --threads 4 --colour off --deadlock-detection "$mode" \
       --output "$out/$name.c" "$root/dv/murphi/$name.m" >> "$log" 2>&1; then
     echo "FAIL: $name rumur"
     status=1
@@ -32,11 +34,16 @@ for entry in sb_mmu_messages:stuck sb_mmu_pipeline:stuttering; do
     continue
   fi
 
-  "$out/$name" >> "$log" 2>&1
+  start=$SECONDS
+  timeout "$limit" "$out/$name" >> "$log" 2>&1
   rc=$?
+  seconds=$((SECONDS - start))
   summary=$(grep -E '^[[:space:]]*[0-9]+ states' "$log" | tail -n 1 | sed 's/^[[:space:]]*//')
-  if [ $rc -eq 0 ] && grep -q "No error found" "$log"; then
-    echo "PASS: $name: $summary"
+  if [ $rc -eq 124 ]; then
+    echo "FAIL: $name still running after $limit s, see $log"
+    status=1
+  elif [ $rc -eq 0 ] && [ -n "$summary" ] && grep -q "No error found" "$log"; then
+    echo "PASS: $name: $summary (${seconds} s)"
   else
     echo "FAIL: $name exit=$rc, see $log"
     status=1
