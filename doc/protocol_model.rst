@@ -10,13 +10,16 @@ stays allocated until its last reference drops. A micro-operation that fails its
 residue check is replayed on the versions it was bound to, and a killed context
 gives back every page.
 
-We check this protocol in two Murphi models. Both are sized so that two
+We check this protocol in three Murphi models. All are sized so that two
 contexts meet on a unit, on the window, on the page pool and on the free list.
 Idle fields are left undefined, so retired entries, released versions and free
 pages each collapse into one state. The message model covers the exchange
 between the units, the scoreboard and the memory manager, with messages taken
 in any order the design allows. The pipeline model covers the table pipeline
-that both share, cycle by cycle.
+that both share, cycle by cycle, as specified below. The control pipeline model
+covers the steps and stages in which ``lmf_mmu_ctl`` carries it out, with the
+memory manager's own test of an empty context. A fourth model covers the
+twiddle slots of the key and twiddle streamer, which every context shares.
 
 Versions and references
 -----------------------
@@ -317,9 +320,9 @@ The pipeline model leaves out:
 - a fourth micro-operation (with 4 over both jobs and a window of 2 the model
   reached 3.7 million states in 582 s on two threads);
 - the split of each table operation into one step per operand limb, with one
-  count written per step, a three-stage count pipeline and a queue that defers
-  the drop of the old latest version. ``lmf_mmu_ctl`` works that way, and the
-  model covers it only as one operation per table slot;
+  count written per step, the stages behind S1 and a queue that defers the drop
+  of the old latest version. ``lmf_mmu_ctl`` works that way, and the control
+  pipeline model below covers it with one limb per operand;
 - multi-page versions and page-list blocks, and with them the walk that sets
   committed bits and the release of 8 pages per cycle;
 - the TLB, scratch pages and MUL between two handles;
@@ -327,6 +330,227 @@ The pipeline model leaves out:
   micro-operation;
 - JOB_END in the bind port (it is an expander input here);
 - resets, and a host abort while the context has nothing in flight.
+
+Control pipeline model
+----------------------
+
+``lmf_mmu_ctl`` does not run one table operation per micro-operation. The bind
+stepper, the retire stepper and the sweep engine each break their work into
+steps, one per operand limb, and every step passes through a four-stage control
+pipeline. ``dv/murphi/mmu_ctl_pipeline.m`` models that pipeline cycle by cycle,
+with the scoreboard, units and release engine of the pipeline model around it.
+
+.. list-table:: Control pipeline stages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - S0
+     - The handle row and the bind table word that the step names are read.
+   * - S1
+     - The handle row and the bind table are written and one count operation
+       (increment, drop by 1 or 2, or set) is sent on. A step that changes
+       one word of the handle row writes the other back as read. A step whose
+       handle row S1 wrote in the last cycle uses that row instead of the RAM
+       word.
+   * - RD
+     - The count RAM is read.
+   * - S2
+     - The new count is written, with the two writes still ahead of the RAM
+       forwarded. A count that drops to zero pushes its version into the
+       release queue.
+
+.. list-table:: Steps
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Step
+     - Sent by
+     - S1 writes
+   * - B_SRC
+     - bind stepper
+     - bind table gets the latest version, count +1
+   * - B_DST
+     - bind stepper
+     - writer: latest word gets the new version, count set to 2, and the old
+       latest version goes to the deferred drop queue. FREE: latest word
+       cleared, count -1
+   * - R_SRC
+     - retire stepper
+     - source count -1
+   * - R_DST
+     - retire stepper
+     - commit: committed word gets the new version and the old committed
+       version drops by 1. Discard: new version count -1. A discarded FREE
+       sends no R_DST
+   * - SWEEP
+     - sweep engine
+     - both words cleared. One version mapped twice drops by 2, and of two
+       versions the committed one goes to the deferred drop queue
+   * - DEC
+     - deferred drop queue
+     - count -1
+
+The model follows these rules of the RTL:
+
+- One step enters S0 per cycle. Deferred drops go first. The sweep engine and
+  the two steppers then take turns, retire steps ahead of bind steps.
+- The bind stepper takes one micro-operation from the port when it is idle and
+  opens its slot. If the context is closing at that moment, the slot records
+  no operand and no step is sent. A writer's B_DST waits for a version number,
+  which it pops when it enters S0. The scoreboard takes the bound entry two
+  cycles after the last step has passed S1.
+- The retire stepper takes retires in the order they were sent and loads one
+  the cycle after it arrives. An R_DST carries the commit only if the context
+  is not closing when it enters S0. With the last step the slot closes, and the
+  charge that no page took goes back.
+- The sweep engine takes one closing context at a time. It waits while the
+  bind stepper holds a micro-operation of that context, then sends the SWEEP
+  and marks the context swept.
+- The memory manager calls a context clean when no slot of it is open and its
+  reservation, charge, page count and version count are all zero. A kill is
+  acknowledged, and a job release reported, in the cycle after the context is
+  both swept and clean. The scoreboard must also hold no entry and no retire of
+  it, and no unit may still run for it.
+- A reservation request is answered one cycle after it is taken, and the charge
+  lands with the answer. A request of a context whose close starts in this
+  cycle is held for one cycle, and so is one of a context whose charge lands
+  in this cycle. The answer is marked final when nothing retired of the context
+  is still in the retire queue, the retire stepper, the control pipeline, the
+  deferred drop queue or the release queue. The scoreboard faults the context
+  on a final refusal only if the writer is its oldest entry and no retire of
+  the context was sent since it asked.
+
+Besides the checks of the pipeline model, the model checks that:
+
+- every count equals the number of its holders once the count operations in
+  RD and S2 and the deferred drops have landed;
+- no count operation reaches a version whose count is already zero, and the
+  deferred drop queue never overflows;
+- no charge lands on a slot that has closed;
+- when a kill is acknowledged or a job release is reported, no retire of the
+  context waits in the port, the queue or the retire stepper, no step of it
+  other than its SWEEP is in the control pipeline, no deferred drop or release
+  of it waits, no handle of it is mapped and its reservation is back.
+
+.. list-table:: Control pipeline model size
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Contexts
+     - 2
+   * - Handles per context
+     - 1, one page per version
+   * - Pages
+     - 2
+   * - Version numbers
+     - 3, one for each micro-operation
+   * - Units
+     - 2 (data DMA for LOAD and STORE, NTT in place)
+   * - Window
+     - 2 entries, shared
+   * - Micro-operations
+     - up to 3 per job and 3 over both jobs
+   * - Declared peak
+     - 1 or 2 pages
+   * - Non-clean completions
+     - 1, on either unit
+   * - Host aborts
+     - 1
+
+The control pipeline model leaves out:
+
+- a third page and a fourth version number (with 3 pages and 4 numbers the
+  model passed 1.2 million states and did not finish in 15 minutes on four
+  threads), a fourth micro-operation and the reuse of version numbers;
+- operand limbs, scratch steps and MUL between two handles, so every
+  micro-operation sends at most two bind steps and two retire steps;
+- the count RAM and its forwarding, which are taken as one read, change and
+  write in S2 (``mmu_cex_ref_bypass`` tests them);
+- failed binds and the undo of a partial bind, the TLB and the directory
+  clears that follow a bind;
+- the credit checks on the release and deferred drop queues, the handle table
+  clear after reset and errors in the control RAMs;
+- the scoreboard's request register in front of the reservation port, which
+  the model's scoreboard writes directly.
+
+Twiddle slot model
+------------------
+
+The key and twiddle streamer holds two twiddle slots that every context shares.
+An NTT operation asks for a table by its tag (address, length, prime and
+degree). ``lmf_key_twid`` binds it to a live slot with that tag, whether the
+slot is still filling or ready, or else to a free slot with no binding, where a
+fill starts. A request of a context that is being killed is answered at once
+with slot 0 and no fill. Each slot counts its bindings in total and per context
+(two bits each), and keeps a user set of the contexts that are bound and not
+killed. A release from the NTT unit drops one binding of the releasing context,
+and the context leaves the user set only with its last binding. A fill with no
+user left is dropped, an error response drops it and sets the slot's error
+flag, and a dropped fill frees its slot once its bursts have drained. A ready
+slot is freed with its last binding. The host invalidate and an uncorrectable
+word read from a slot make the slot no longer live, so later requests miss it.
+
+``dv/murphi/key_twiddle_slots.m`` models ``lmf_key_twid`` and the table side
+of ``lmf_ntt_ctrl`` cycle by cycle. The NTT unit holds two operations, sends
+their requests in acceptance order, reads one table at a time, the older
+operation first, and releases a binding in the cycle after the operation
+completes. A kill is a level on one context at a time, and the host clears it
+once the NTT unit holds no operation of the context. The key master returns
+bursts in any order. The beat, the kill, the invalidate and the uncorrectable
+read are latched by their own rules before the cycle that takes them. The model
+checks that:
+
+- a fill starts only on a slot that no operation is bound to and that has no
+  burst in flight, and no beat of an earlier fill is written into a later one;
+- an operation reads its table only from a ready slot with its own tag, from
+  the fill it was bound to, with every beat landed;
+- an operation that completes without a kill, an error response or an
+  uncorrectable word has read its table;
+- each answer goes to the operation that asked, and each release drops a
+  binding that its context holds;
+- the per-context counts equal the operations of each context bound to the slot
+  (a release not yet applied included), and the slot count is their sum;
+- a context with a binding on a filling slot stays in its user set while it is
+  not killed, and no context without a binding is in it;
+- every operation completes and every fill ends (a cycle that changes nothing
+  for every input is a deadlock).
+
+.. list-table:: Twiddle slot model size
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Contexts
+     - 2
+   * - Tags
+     - 2
+   * - Twiddle slots
+     - 2
+   * - NTT operations
+     - 2 held, 3 over the run
+   * - Beats per table
+     - 1
+   * - Kills
+     - 1
+   * - Error responses
+     - 1
+   * - Invalidates
+     - 1
+   * - Uncorrectable reads
+     - 1
+
+The twiddle slot model leaves out:
+
+- tables of more than one beat (with 2 beats, in bursts of one beat, the model
+  reached 3.2 million states in 565 s on eight threads with no error), so a fill is never
+  partly landed when it is dropped;
+- key limbs, which share the key master but not the slots;
+- backpressure on the key master's address channel, the 4 KB burst split and
+  the read latency of a slot;
+- the scrubbing of slot words and the residues carried with each word.
 
 Rules
 -----
@@ -386,6 +610,15 @@ the specification of the scoreboard and the memory manager.
 11. The cycle rules 1 to 12 of the pipeline above, in particular the T2 to T1
     bypass of the handle table and the counts, and the version number pop in
     T1.
+12. The sweep of a closing context waits while a bind of the context is under
+    way. A bind that starts while its context is closing binds nothing, but
+    one that started before the close sends every step, and its destination
+    would be mapped again after the sweep and hold its version for good.
+13. The version list must hold more numbers than the versions that can be
+    allocated at once. Mapped versions of live contexts hold a page each. The
+    versions without a page are the destination and scratch versions of the
+    window and, until its sweep, the latest versions that the discarded
+    writers of a killed context left mapped.
 
 The models were first written for binding at issue. Of the rules that version
 needed, these changed:
@@ -477,6 +710,56 @@ BIND reads the latest word before the first BIND's T2 writes it, and never
 drops the first version's latest reference. That version is never released.
 Fixed by the T2 to T1 bypass of the handle table (cycle rule 2).
 
+The control pipeline model finds the same loss through the steps when the S1
+forwarding of the handle row is removed. An in-place NTT's B_DST makes its new
+version the latest one in S1, while the commit R_DST of the older LOAD reads the
+row in S0 in the same cycle. The R_DST then writes the old latest version back
+with its new committed word, and the NTT's version loses its latest reference
+("reference count and holders disagree").
+
+**Version list runs dry under a sweep** (control pipeline model, new, found
+with 3 micro-operations, 3 pages and 2 version numbers). Context 1 runs LOAD,
+LOAD, LOAD. The first LOAD commits and the second completes. The bind stepper
+starts the third, and the host aborts the context while it waits. The second
+LOAD is discarded, but its version stays the latest one of the handle until the
+sweep, so both version numbers are held and the third LOAD's B_DST waits for
+one. The sweep engine waits for that bind, and only the sweep would return a
+number, so nothing moves again. The RTL holds PAGES + 1,024 version numbers.
+The kill port names one context at a time, so at most one killed context
+leaves such versions, one per destination limb of its writers in the window
+(256), and the window's own destination and scratch versions add at most 512.
+The list cannot run dry there, and no test was added. The model keeps the same
+margin, since its 3 micro-operations allocate at most 3 versions (rule 13).
+Note that the comment on ``VERSIONS`` in ``lmf_mmu_top`` assumes that every
+mapped version holds a page, which a killed context's discarded latest version
+does not.
+
+**Charge after the close starts** (control pipeline model, reproduced by
+removing the hold). Context 1's first LOAD is bound and its reservation request
+waits at the port when the host aborts the context. In the next cycle the close
+starts and the reservation shrinks to the charge, which is 0. Without the hold
+the port takes the request in that cycle and answers it against the old
+reservation, and the charge lands one cycle later. The context then has 1 page
+charged against a reservation of 0, and the refund at its retire would take the
+reservation below zero. Fixed by rule 7 (``mmu_kill_charge_race``).
+
+**Acknowledge with a retire queued** (control pipeline model, reproduced by
+leaving open slots out of the memory manager's clean test). Context 1
+dispatches FENCE, and the host aborts the context while the bind stepper holds
+it. The FENCE leaves the window through a discarding retire, and the sweep is
+sent. The context has no reservation, charge, page or version left while its
+retire still waits in the retire stepper, so without the slots the kill is
+acknowledged before the retire is applied. A writer's late commit would land on
+a reused context. Fixed by rule 7 (``mmu_kill_queued_retire``).
+
+**Mapping after the sweep** (control pipeline model, reproduced by letting the
+sweep engine run while a bind of its context is under way). Context 1 runs
+LOAD and NTT. The host aborts the context just after the bind stepper has
+started the NTT. The SWEEP enters the pipeline ahead of the NTT's B_DST, which
+then maps the NTT's new version as latest. Nothing unmaps it again, so the version and
+its count stay, the context is never clean and its kill is never acknowledged.
+Fixed by rule 12.
+
 .. list-table:: Directed tests from the counterexamples
    :header-rows: 1
    :widths: 22 22 56
@@ -531,17 +814,30 @@ Fixed by the T2 to T1 bypass of the handle table (cycle rule 2).
        two writers of a bound on consecutive handshakes. The older version
        must keep its page until the younger writer commits and then be
        released exactly once.
+   * - Charge after the close starts
+     - mmu_kill_charge_race
+     - A two-limb LOAD asks for its reservation while its context is killed,
+       with the request moved against the first kill cycle one cycle at a
+       time. Whatever the answer, the discarding retire must leave the context
+       with no reservation and no charge, and the kill must be acknowledged.
+   * - Acknowledge with a retire queued
+     - mmu_kill_queued_retire
+     - A killed context's FREE, which holds no reference, retires late behind
+       six retires of another context. The kill must stay unacknowledged until
+       that retire has been applied.
 
 Results
 -------
 
-Both models run with ``make model``, which calls ``dv/murphi/run.sh``. The
-script generates C with Rumur (two verifier threads), compiles it with
-``cc -O2 -mcx16`` and fails unless the checker reports no error. Its optional
+All four models run with ``make model``, which calls ``dv/murphi/run.sh``. The
+script generates C with Rumur (four verifier threads), compiles it with
+``cc -O2 -mcx16`` and runs each model under a time limit of 600 s
+(``MODEL_TIMEOUT``). It fails if Rumur is missing, if a model does not finish
+in time or if the checker reports an error or no state count. Its optional
 argument sets the output folder, which is ``build/murphi`` by default. The
 figures below were measured that way with Rumur v2025.02.02 on a shared 8-core
-host running at a load average of about 40. The whole script took 2 min 31 s,
-including generation and compilation.
+host, the script limited to 6 cores, at a load average between 15 and 30. The
+whole script took 7 min 1 s, including generation and compilation.
 
 .. list-table::
    :header-rows: 1
@@ -556,11 +852,23 @@ including generation and compilation.
      - stuck
      - 519,614
      - 1,638,032
-     - 25 s
+     - 46 s
      - no error
    * - sb_mmu_pipeline
      - stuttering
      - 835,128
      - 5,331,443
-     - 91 s
+     - 100 s
+     - no error
+   * - mmu_ctl_pipeline
+     - stuttering
+     - 1,320,813
+     - 7,717,502
+     - 146 s
+     - no error
+   * - key_twiddle_slots
+     - stuttering
+     - 572,693
+     - 3,345,235
+     - 34 s
      - no error
