@@ -503,8 +503,11 @@ bursts in any order. The beat, the kill, the invalidate and the uncorrectable
 read are latched by their own rules before the cycle that takes them. The model
 checks that:
 
-- a fill starts only on a slot that no operation is bound to and that has no
-  burst in flight, and no beat of an earlier fill is written into a later one;
+- a fill starts only on a slot that holds no binding, a release not yet
+  applied included, and that has no burst in flight, and no beat of an earlier
+  fill is written into a later one;
+- no request is bound by its tag to a slot that was invalidated or read with an
+  uncorrectable word since its fill started;
 - an operation reads its table only from a ready slot with its own tag, from
   the fill it was bound to, with every beat landed;
 - an operation that completes without a kill, an error response or an
@@ -542,11 +545,25 @@ checks that:
    * - Uncorrectable reads
      - 1
 
+We checked that the model catches a fault in each of three places by changing
+one line at a time. A slot freed from a dropped fill before its bursts drain
+fails on the refill check, a free slot taken without its binding count fails
+on the same check, and a tag match that ignores the live flag binds a request
+to an invalidated table. Three other changes pass. A ready slot freed on the
+binding count of the last cycle behaves the same, because a ready slot is
+already freed in the cycle its last binding goes. A kill that
+leaves the context in the user set, or a release that drops the user with any
+binding, also passes, because an operation completes only once its table is
+ready or bad or its context is killed. So a filling slot sees a release only
+from a killed operation, and a fill whose users are all killed only costs a
+table fetch.
+
 The twiddle slot model leaves out:
 
-- tables of more than one beat (with 2 beats, in bursts of one beat, the model
-  reached 3.2 million states in 565 s on eight threads with no error), so a fill is never
-  partly landed when it is dropped;
+- tables of more than one beat, so a fill is never partly landed when it is
+  dropped. With 2 beats, in bursts of one beat, an earlier version of the
+  model with fewer checks reached 3.2 million states in 565 s on eight threads
+  with no error;
 - key limbs, which share the key master but not the slots;
 - backpressure on the key master's address channel, the 4 KB burst split and
   the read latency of a slot;
@@ -836,8 +853,8 @@ script generates C with Rumur (four verifier threads), compiles it with
 in time or if the checker reports an error or no state count. Its optional
 argument sets the output folder, which is ``build/murphi`` by default. The
 figures below were measured that way with Rumur v2025.02.02 on a shared 8-core
-host, the script limited to 6 cores, at a load average between 15 and 30. The
-whole script took 7 min 1 s, including generation and compilation.
+host, the script limited to 6 cores, at a load average of about 17. The whole
+script took 7 min 15 s, including generation and compilation.
 
 .. list-table::
    :header-rows: 1
@@ -852,23 +869,23 @@ whole script took 7 min 1 s, including generation and compilation.
      - stuck
      - 519,614
      - 1,638,032
-     - 46 s
+     - 28 s
      - no error
    * - sb_mmu_pipeline
      - stuttering
      - 835,128
      - 5,331,443
-     - 100 s
+     - 131 s
      - no error
    * - mmu_ctl_pipeline
      - stuttering
      - 1,320,813
      - 7,717,502
-     - 146 s
+     - 164 s
      - no error
    * - key_twiddle_slots
      - stuttering
-     - 572,693
-     - 3,345,235
-     - 34 s
+     - 730,824
+     - 4,197,592
+     - 42 s
      - no error

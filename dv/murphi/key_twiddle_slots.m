@@ -39,6 +39,7 @@ type
     landed: beat_t;
     flight: beat_t;
     epoch: boolean;    -- flips at every fill start
+    stale: boolean;    -- invalidated or read uncorrectable since its fill started
   end;
 
   burst_t: record
@@ -197,6 +198,7 @@ begin
     undefine slot[s].landed;
     slot[s].flight := 0;
     slot[s].epoch := false;
+    slot[s].stale := false;
   endfor;
   for k: 0 .. SLOTS * BEATS - 1 do
     undefine bursts[k];
@@ -541,6 +543,9 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
 
     -- The operation answered is the oldest one that asked and is not bound.
     if decide then
+      if any_hit then
+        assert !slot[pick].stale "request bound to an invalidated table";
+      endif;
       if start_fill then
         for k: owner_t do
           if !isundefined(op[k].ctx) then
@@ -549,6 +554,16 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
             endif;
           endif;
         endfor;
+        if !isundefined(rel.ctx) then
+          if rel.slot = pick then
+            error "slot refilled while an operation is bound to it";
+          endif;
+        endif;
+        if !isundefined(next_release.ctx) then
+          if next_release.slot = pick then
+            error "slot refilled while an operation is bound to it";
+          endif;
+        endif;
         assert slot[pick].flight = 0 "slot refilled with bursts in flight";
       endif;
       found := false;
@@ -641,14 +656,17 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
         slot[s].landed := 0;
         slot[s].tag := stream_req.tag;
         slot[s].epoch := !slot[s].epoch;
+        slot[s].stale := false;
       endif;
       if inval_in then
         slot[s].live := false;
+        slot[s].stale := slot[s].state != T_FREE;
       endif;
     endfor;
     inval_in := false;
     if !isundefined(uncorr_slot) then
       slot[uncorr_slot].live := false;
+      slot[uncorr_slot].stale := true;
     endif;
 
     -- REGISTERS
