@@ -5,8 +5,9 @@
 module lmf_mmu_top #(
     parameter PAGES = 2048,
     parameter LANES = 256,
-    // Mapped versions hold at least one page each. In-flight destination and scratch versions of
-    // the window may hold none, and 1,024 more numbers cover them with room for releases in flight.
+    // Mapped versions hold at least one page each, except the discarded latest versions of the one
+    // context being killed. In-flight destination and scratch versions of the window may hold none,
+    // and 1,024 more numbers cover both with room for releases in flight.
     parameter VERSIONS = (PAGES + 1024 < 4096) ? PAGES + 1024 : 4096
 ) (
     input wire clk,
