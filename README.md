@@ -132,7 +132,7 @@ the requirements.
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
 | mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
-| protocol models | 519,614 and 835,128 states, no error | no error | `make model` (before the memory manager's control pipeline went to four stages) |
+| protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots | 519,614, 835,128, 1,320,813 and 730,824 states, no error | no error | `make model` |
 | CI, `bash .ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`), an earlier tree with 121 test runs | lint 227 s, test 1,657 s, elab 315 s, mutants 591 s: 47 minutes | 60 minutes, ten minutes aimed at | `.ci/run` |
 | CI, `bash .ci/run` on eight cores (`JOBS=8`) with other builds beside it, this tree | lint 235 s, test 728 s (4,823 CPU s), elab 291 s, mutants 358 s: 27 minutes, `146 passed, 0 failed` | ten minutes (aim) | `.ci/run` |
 
@@ -205,10 +205,12 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
 - The arithmetic unit's broadcast word fetch is not part of its bank spreading, so a fetch can stall
   another of its streams for a cycle, and the modulus and other operation fields still fan out from
   the slot registers to every lane.
-- The memory manager's clean-context check, the reservation hold in the first cycle of a kill, the
-  four-stage control pipeline and the streamer's per-context twiddle release are not in the Murphi
-  models, and `make model` has not been run since.
-- No test starts from a random initial state (`+verilator+rand+reset`).
+- The Murphi model of the memory manager's control pipeline stops at 2 pages, 3 version numbers and 3
+  micro-operations, and leaves out operand limbs, failed binds and the queue credits. The twiddle slot
+  model has one-beat tables, so it never drops a half-landed fill and does not exercise the
+  per-context release counts.
+- The tests from a random initial state (`top_rand_init_*`, Verilator's `+verilator+rand+reset+2` on
+  fixed seeds) cover reset, the registers and the mixed stream only.
 - The two-core time of this tree has not been measured. Its test step alone took 4,823 CPU seconds
   with the key switching, packing, bootstrap and campaign tests, so two cores are expected to take
   about the 60 minutes that `.ci/run` must fit, with no margin.
