@@ -1671,7 +1671,7 @@ words of 39 bits. At full size it maps to 50 ``fakeregfile_128x64`` macros.
 - The write port is shared by arriving read beats and store staging. Read beats go first, so
   ``rready`` and ``bready`` are high from the first cycle after reset and a beat is written on the
   cycle after it is accepted. Staging waits instead, and scratchpad rows that return meanwhile are
-  held in a landing queue (four rows of one beat, or two longer rows).
+  held in a landing queue (four rows of one beat, or two longer rows, see below).
 - The read port is shared by the drain and the write data channel, which take turns when both ask.
 - Single errors are corrected on the way out and not counted. A double error in a load stops
   the load before the row that holds the word is written, and the load completes ``ST_RESIDUE``,
@@ -1680,7 +1680,28 @@ words of 39 bits. At full size it maps to 50 ``fakeregfile_128x64`` macros.
 
 The drain assembles rows in two registers of ``LANES`` words, so one row is offered to the
 scratchpad while the next is read out of the buffer. At 256 lanes these are 20,480 flops, and the
-store staging register and its landing queue add 30,720.
+store staging register adds 10,240.
+
+Landing queue
+~~~~~~~~~~~~~
+
+The landing queue (``lmf_dma_land``) is kept in flops while it holds 4,096 bits or fewer, and a
+landed row then reaches the staging register on the next cycle. Larger queues (128 and 256 lanes)
+are a single-port ``lmf_ram_sp``, split into groups of 128 lanes. At 256 lanes the two rows take
+376 ``fakeram7_64x28`` macros.
+
+- A landing row always takes the RAM port, because scratchpad read data cannot be held off.
+- A stored row is read only when the port is free and the staging register will be empty in the
+  next cycle. The row is taken into staging in the cycle it leaves the RAM, since the macro output
+  is not defined after a later write.
+- The round trip through the RAM costs one cycle for every row that lands while staging is empty.
+  At 256 lanes every store chunk is one row, so each chunk takes one cycle longer than with the
+  flop queue.
+
+Data and residue bits need no code of their own in the RAM. An upset in them fails the residue
+check when the beat is encoded into the row buffer, and the store completes ``ST_RESIDUE`` and is
+reissued. The poison bit is stored twice and read as the OR of both copies, so an upset can make a
+good word poisoned but never a poisoned word good.
 
 Ordering
 ~~~~~~~~
@@ -1820,7 +1841,7 @@ Verification
      - Verilator, Icarus
    * - ``dv/unit/dma_rate``
      - 256 lanes; the load rate above, then a 4,096-word store checked word by word (256 beats in
-       444 cycles with 40 to 80 cycles of latency)
+       460 cycles with 40 to 80 cycles of latency)
      - Verilator
    * - ``dv/unit/key`` (key and twiddle streamer)
      - also covers ``lmf_dma_ops``, ``lmf_dma_plan``, ``lmf_dma_xlt``, ``lmf_dma_ids`` and
@@ -1834,8 +1855,10 @@ its residue and for a page that some operation holds.
 The checkers in ``dv/sva`` cover the five AXI channels (handshake hold, burst shape, 4 KB
 boundary, write strobes, ``WLAST``, IDs, at most 32 data and 4 ring bursts, no ID reused while in
 flight, nothing valid or ready in reset, idle with nothing in flight), the translation and
-scratchpad handshakes, the staged-chunk handshake, the ID table, the operation table and the row
-drain. The FIFO and skid checkers of the common library are bound as well.
+scratchpad handshakes, the staged-chunk handshake, the ID table, the operation table, the row
+drain and the landing queue (no row lands on a full queue, and a row read from the RAM is taken in
+the cycle it appears). The FIFO and skid checkers of the common library are bound as well. Only
+``dv/unit/dma_rate`` runs at a lane count where the landing queue is a RAM.
 
 Known limits
 ~~~~~~~~~~~~

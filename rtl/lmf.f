@@ -63,6 +63,7 @@ rtl/dma/lmf_dma_xlt.v
 rtl/dma/lmf_dma_plan.v
 rtl/dma/lmf_dma_ids.v
 rtl/dma/lmf_dma_drain.v
+rtl/dma/lmf_dma_land.v
 rtl/dma/lmf_dma_store.v
 rtl/dma/lmf_dma_wr.v
 rtl/dma/lmf_dma_ring.v

@@ -3,6 +3,7 @@
 rtl/common/lmf_fifo.v
 rtl/common/lmf_skid.v
 rtl/common/lmf_ram_1r1w.v
+rtl/common/lmf_ram_sp.v
 rtl/common/lmf_secded_enc.v
 rtl/common/lmf_secded_dec.v
 rtl/common/lmf_res127.v
@@ -12,6 +13,7 @@ rtl/dma/lmf_dma_xlt.v
 rtl/dma/lmf_dma_plan.v
 rtl/dma/lmf_dma_ids.v
 rtl/dma/lmf_dma_drain.v
+rtl/dma/lmf_dma_land.v
 rtl/dma/lmf_dma_store.v
 rtl/dma/lmf_dma_wr.v
 rtl/dma/lmf_dma_ring.v

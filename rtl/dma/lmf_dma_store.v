@@ -101,7 +101,7 @@ module lmf_dma_store #(
   wire                               land_take;
   wire [                  ROW_W-1:0] land_row;
   wire [           LAND_COUNT_W-1:0] land_count;
-  wire                               unused_land_ready;
+  wire                               stage_free;
   wire [                        3:0] committed;
   wire [            BEAT_LANE_W-1:0] beat_lanes;
   wire [                       15:0] beat_poison;
@@ -121,6 +121,7 @@ module lmf_dma_store #(
   assign stage_write = (stage_left_reg != 5'd0);
   assign stage_advance = stage_write && wr_ready;
   assign land_take = land_valid && (!stage_write || (stage_advance && stage_left_reg == BEAT_ONE));
+  assign stage_free = !land_take && (!stage_write || (stage_advance && stage_left_reg == BEAT_ONE));
   assign committed = {1'b0, flight_reg} + {{(4 - LAND_COUNT_W) {1'b0}}, land_count};
   assign ask = cur_valid_reg && !stopped && (asked_reg != ROWS) && !req_valid_reg
       && (committed < LAND_LIMIT);
@@ -194,21 +195,19 @@ module lmf_dma_store #(
   end
 
   // LANDING QUEUE
-  // Kept in flops at every width so that a landed row reaches the staging row on the next cycle.
-  lmf_fifo #(
-      .WIDTH        (ROW_W),
-      .DEPTH        (LAND_ROWS),
-      .FLOP_MAX_BITS(LAND_ROWS * ROW_W)
+  lmf_dma_land #(
+      .LANES(LANES),
+      .ROWS (LAND_ROWS)
   ) u_land_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(spm_rd_rsp_valid),
-      .s_ready(unused_land_ready),
-      .s_data (spm_rd_rsp_rdata),
-      .m_valid(land_valid),
-      .m_ready(land_take),
-      .m_data (land_row),
-      .count  (land_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_valid   (spm_rd_rsp_valid),
+      .s_data    (spm_rd_rsp_rdata),
+      .stage_free(stage_free),
+      .m_valid   (land_valid),
+      .m_ready   (land_take),
+      .m_data    (land_row),
+      .count     (land_count)
   );
 
   // CHECK AND ENCODE
@@ -261,7 +260,7 @@ module lmf_dma_store #(
   assign idle = !cur_valid_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_landed = ^{landed_row[4], unused_land_ready};
+  wire unused_landed = landed_row[4];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -10,3 +10,5 @@ dv/sva/lmf_dma_ids_chk.sv
 dv/sva/lmf_dma_ids_bind.sv
 dv/sva/lmf_dma_drain_chk.sv
 dv/sva/lmf_dma_drain_bind.sv
+dv/sva/lmf_dma_land_chk.sv
+dv/sva/lmf_dma_land_bind.sv
