@@ -70,6 +70,7 @@ rtl/dma/lmf_dma_ring.v
 rtl/dma/lmf_dma_front.v
 rtl/dma/lmf_dma_rowbuf.v
 rtl/dma/lmf_dma_stage.v
+rtl/dma/lmf_dma_addr.v
 rtl/dma/lmf_dma_top.v
 rtl/key/lmf_key_twid.v
 rtl/key/lmf_key_top.v

@@ -20,4 +20,5 @@ rtl/dma/lmf_dma_ring.v
 rtl/dma/lmf_dma_front.v
 rtl/dma/lmf_dma_rowbuf.v
 rtl/dma/lmf_dma_stage.v
+rtl/dma/lmf_dma_addr.v
 rtl/dma/lmf_dma_top.v

@@ -117,19 +117,10 @@ module lmf_dma_top #(
   localparam BEAT_WORDS = 16;
   localparam CODE_BEAT_W = BEAT_WORDS * `LMF_CODE_W;
   localparam PAGES_W = CHUNK_PAGES * `LMF_PAGE_W;
-  localparam AR_W = ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W;
   localparam AW_W = ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W + BUFFER_W + 4 + 5 + 1 + 2;
-  localparam BUS_W = `LMF_AXI_ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W;
   localparam R_W = 1 + 2 + BUFFER_W + 4 + 2 + 1 + 1 + `LMF_AXI_DATA_W + 2 + 1;
   localparam [5:0] CREDITS_MAX = IDS;
   localparam [4:0] FULL_BEATS = CHUNK_BEATS;
-  localparam [`LMF_ADDR_W-13:0] PAGE_STEP = 1;
-
-  // AXI CONSTANTS
-  localparam [2:0] AXI_SIZE_64B = 3'd6;
-  localparam [1:0] AXI_BURST_INCR = 2'b01;
-  localparam [3:0] AXI_CACHE = 4'b0011;
-  localparam [2:0] AXI_PROT = 3'b000;
 
   // ---------------------------------------------------------------------------------------------
   // DECLARATIONS
@@ -185,10 +176,6 @@ module lmf_dma_top #(
   wire load_ready;
   wire load_fire;
   wire store_queue_ready;
-  reg ar_second_valid_reg;
-  reg [AR_W-1:0] ar_second_reg;
-  wire [AR_W-1:0] ar_load;
-  wire [`LMF_ADDR_W-1:0] split_addr;
   wire stage_wr_valid;
   wire stage_wr_ready;
   wire [BUFFER_W+3:0] stage_wr_addr;
@@ -216,16 +203,9 @@ module lmf_dma_top #(
   wire ring_r_valid;
   wire ring_b_valid;
   wire ring_idle;
-  wire ar_skid_ready;
-  wire ar_skid_valid;
-  wire [BUS_W-1:0] ar_skid_data;
-  wire aw_skid_ready;
-  wire aw_skid_valid;
-  wire [BUS_W-1:0] aw_skid_data;
   wire aw_skid_push;
+  wire load_slot;
   wire w_order_ready;
-  wire [BUS_W-1:0] ar_in;
-  wire [BUS_W-1:0] aw_in;
   wire r_queue_ready;
   wire r_head_valid;
   wire [R_W-1:0] r_head;
@@ -360,30 +340,10 @@ module lmf_dma_top #(
   // LOAD CHUNKS
   // ---------------------------------------------------------------------------------------------
 
-  assign load_ready = id_free_any && !aw_alloc && load_credit && ar_skid_ready
-      && !ar_second_valid_reg && !ring_ar_valid;
+  assign load_ready  = id_free_any && !aw_alloc && load_credit && load_slot;
   assign chunk_ready = chunk_store ? store_queue_ready : load_ready;
-  assign chunk_fire = chunk_valid && chunk_ready;
-  assign load_fire = chunk_fire && !chunk_store;
-  assign split_addr = {chunk_addr[`LMF_ADDR_W-1:12] + PAGE_STEP, 12'd0};
-
-  assign ar_load = ar_second_valid_reg ? ar_second_reg
-      : {id_free, chunk_addr, 3'b000, chunk_first_beats - 5'd1};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_second_valid_reg <= 1'b0;
-    end else begin
-      if (load_fire && chunk_split) ar_second_valid_reg <= 1'b1;
-      else if (ar_skid_ready) ar_second_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load_fire) begin
-      ar_second_reg <= {id_free, split_addr, 3'b000, FULL_BEATS - chunk_first_beats - 5'd1};
-    end
-  end
+  assign chunk_fire  = chunk_valid && chunk_ready;
+  assign load_fire   = chunk_fire && !chunk_store;
 
   // ---------------------------------------------------------------------------------------------
   // STORE CHUNKS, STAGING AND WRITE ADDRESS QUEUE
@@ -487,58 +447,50 @@ module lmf_dma_top #(
   // ---------------------------------------------------------------------------------------------
   // ADDRESS CHANNELS
   // ---------------------------------------------------------------------------------------------
-  // The second burst of a split chunk goes first, then ring bursts, then new data bursts. A write
-  // address enters its skid buffer together with the entry that tells the write data channel where
-  // its beats come from.
 
-  assign ring_ar_ready = ar_skid_ready && !ar_second_valid_reg;
-  assign ar_in = (ring_ar_valid && !ar_second_valid_reg) ?
-      {ring_burst_id, ring_burst_addr, ring_burst_len} : {1'b0, ar_load};
-
-  lmf_skid #(
-      .WIDTH(BUS_W)
-  ) u_ar_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(ar_second_valid_reg || ring_ar_valid || load_fire),
-      .s_ready(ar_skid_ready),
-      .s_data (ar_in),
-      .m_valid(ar_skid_valid),
-      .m_ready(m_axi_data_arready),
-      .m_data (ar_skid_data)
+  lmf_dma_addr #(
+      .ID_W(ID_W),
+      .AW_W(AW_W)
+  ) u_addr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_slot         (load_slot),
+      .load_fire         (load_fire),
+      .load_id           (id_free),
+      .load_addr         (chunk_addr),
+      .load_split        (chunk_split),
+      .load_first_beats  (chunk_first_beats),
+      .ring_ar_valid     (ring_ar_valid),
+      .ring_ar_ready     (ring_ar_ready),
+      .ring_aw_valid     (ring_aw_valid),
+      .ring_aw_ready     (ring_aw_ready),
+      .ring_burst_id     (ring_burst_id),
+      .ring_burst_addr   (ring_burst_addr),
+      .ring_burst_len    (ring_burst_len),
+      .aw_queue_valid    (aw_queue_valid),
+      .aw_queue_pop      (aw_queue_pop),
+      .aw_queue_head     (aw_queue_head),
+      .order_push        (aw_skid_push),
+      .order_ready       (w_order_ready),
+      .m_axi_data_arvalid(m_axi_data_arvalid),
+      .m_axi_data_arready(m_axi_data_arready),
+      .m_axi_data_arid   (m_axi_data_arid),
+      .m_axi_data_araddr (m_axi_data_araddr),
+      .m_axi_data_arlen  (m_axi_data_arlen),
+      .m_axi_data_arsize (m_axi_data_arsize),
+      .m_axi_data_arburst(m_axi_data_arburst),
+      .m_axi_data_arcache(m_axi_data_arcache),
+      .m_axi_data_arprot (m_axi_data_arprot),
+      .m_axi_data_awvalid(m_axi_data_awvalid),
+      .m_axi_data_awready(m_axi_data_awready),
+      .m_axi_data_awid   (m_axi_data_awid),
+      .m_axi_data_awaddr (m_axi_data_awaddr),
+      .m_axi_data_awlen  (m_axi_data_awlen),
+      .m_axi_data_awsize (m_axi_data_awsize),
+      .m_axi_data_awburst(m_axi_data_awburst),
+      .m_axi_data_awcache(m_axi_data_awcache),
+      .m_axi_data_awprot (m_axi_data_awprot)
   );
-
-  assign ring_aw_ready = aw_skid_ready && w_order_ready;
-  assign aw_queue_pop = aw_skid_ready && w_order_ready && !ring_aw_valid;
-  assign aw_skid_push = (ring_aw_valid || aw_queue_valid) && aw_skid_ready && w_order_ready;
-  assign aw_in = ring_aw_valid ? {ring_burst_id, ring_burst_addr, ring_burst_len}
-      : {1'b0, aw_queue_head[AW_W-1-:ID_W+`LMF_ADDR_W+`LMF_AXI_LEN_W]};
-
-  lmf_skid #(
-      .WIDTH(BUS_W)
-  ) u_aw_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid((ring_aw_valid || aw_queue_valid) && w_order_ready),
-      .s_ready(aw_skid_ready),
-      .s_data (aw_in),
-      .m_valid(aw_skid_valid),
-      .m_ready(m_axi_data_awready),
-      .m_data (aw_skid_data)
-  );
-
-  assign m_axi_data_arvalid = ar_skid_valid && rst_n;
-  assign {m_axi_data_arid, m_axi_data_araddr, m_axi_data_arlen} = ar_skid_data;
-  assign m_axi_data_arsize = AXI_SIZE_64B;
-  assign m_axi_data_arburst = AXI_BURST_INCR;
-  assign m_axi_data_arcache = AXI_CACHE;
-  assign m_axi_data_arprot = AXI_PROT;
-  assign m_axi_data_awvalid = aw_skid_valid && rst_n;
-  assign {m_axi_data_awid, m_axi_data_awaddr, m_axi_data_awlen} = aw_skid_data;
-  assign m_axi_data_awsize = AXI_SIZE_64B;
-  assign m_axi_data_awburst = AXI_BURST_INCR;
-  assign m_axi_data_awcache = AXI_CACHE;
-  assign m_axi_data_awprot = AXI_PROT;
 
   // ---------------------------------------------------------------------------------------------
   // READ DATA

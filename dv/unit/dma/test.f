@@ -28,6 +28,7 @@ rtl/dma/lmf_dma_ring.v
 rtl/dma/lmf_dma_front.v
 rtl/dma/lmf_dma_rowbuf.v
 rtl/dma/lmf_dma_stage.v
+rtl/dma/lmf_dma_addr.v
 rtl/dma/lmf_dma_top.v
 dv/bfm/lmf_axi_mem_model.sv
 dv/unit/dma/tb_dma.sv
