@@ -1687,8 +1687,10 @@ Landing queue
 
 The landing queue (``lmf_dma_land``) is kept in flops while it holds 4,096 bits or fewer, and a
 landed row then reaches the staging register on the next cycle. Larger queues (128 and 256 lanes)
-are a single-port ``lmf_ram_sp``, split into groups of 128 lanes. At 256 lanes the two rows take
-376 ``fakeram7_64x28`` macros.
+are held in single-port ``fakeram7_64x256`` macros, 41 of them at 256 lanes. Every group of eight
+macros has its own copy of the queue pointers and counts, so that no enable or address net drives
+more than eight macro pins before placement. The macros are instantiated directly, because
+``lmf_ram_sp`` would choose 376 ``fakeram7_64x28`` macros under one enable for the same rows.
 
 - A landing row always takes the RAM port, because scratchpad read data cannot be held off.
 - A stored row is read only when the port is free and the staging register will be empty in the

@@ -3,7 +3,6 @@
 rtl/common/lmf_fifo.v
 rtl/common/lmf_skid.v
 rtl/common/lmf_ram_1r1w.v
-rtl/common/lmf_ram_sp.v
 rtl/common/lmf_secded_enc.v
 rtl/common/lmf_secded_dec.v
 rtl/common/lmf_res127.v

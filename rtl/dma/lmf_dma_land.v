@@ -52,49 +52,22 @@ module lmf_dma_land #(
 
       localparam ENTRY_LANE_W = `LMF_LANE_W + 1;
       localparam ENTRY_W = LANES * ENTRY_LANE_W;
-      localparam GROUP_LANES = (LANES > 128) ? 128 : LANES;
-      localparam GROUPS = LANES / GROUP_LANES;
-      localparam GROUP_W = GROUP_LANES * ENTRY_LANE_W;
+      localparam MACRO_W = 256;
+      localparam MACRO_ADDR_W = 6;
+      localparam MACROS = (ENTRY_W + MACRO_W - 1) / MACRO_W;
+      localparam COPY_MACROS = 8;  // macros driven by one copy of the queue control
+      localparam COPIES = (MACROS + COPY_MACROS - 1) / COPY_MACROS;
       localparam POINTER_W = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam integer LAST_INDEX = ROWS - 1;
       localparam [POINTER_W-1:0] LAST_ENTRY = LAST_INDEX[POINTER_W-1:0];
       localparam [POINTER_W-1:0] POINTER_ONE = 1;
       localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
-      reg  [POINTER_W-1:0] write_pointer_reg;
-      reg  [POINTER_W-1:0] read_pointer_reg;
-      reg  [  COUNT_W-1:0] stored_reg;  // rows in the RAM and not yet read
-      reg                  head_valid_reg;
-      wire                 read;
-      wire [  ENTRY_W-1:0] write_entry;
-      wire [  ENTRY_W-1:0] read_entry;
-
-      // PORT SCHEDULE
-      // The RAM has one port and a landing row always takes it. A stored row is read only when the
-      // staging row will be empty in the next cycle, because the macro output is lost at the next
-      // write, so the head is taken in the cycle it appears.
-      assign read = (stored_reg != {COUNT_W{1'b0}}) && !s_valid && !head_valid_reg && stage_free;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          write_pointer_reg <= {POINTER_W{1'b0}};
-          read_pointer_reg  <= {POINTER_W{1'b0}};
-          stored_reg        <= {COUNT_W{1'b0}};
-          head_valid_reg    <= 1'b0;
-        end else begin
-          if (s_valid) begin
-            write_pointer_reg <= (write_pointer_reg == LAST_ENTRY) ? {POINTER_W{1'b0}}
-                                                                   : write_pointer_reg + POINTER_ONE;
-          end
-          if (read) begin
-            read_pointer_reg <= (read_pointer_reg == LAST_ENTRY) ? {POINTER_W{1'b0}}
-                                                                 : read_pointer_reg + POINTER_ONE;
-          end
-          if (s_valid && !read) stored_reg <= stored_reg + COUNT_ONE;
-          else if (read && !s_valid) stored_reg <= stored_reg - COUNT_ONE;
-          head_valid_reg <= read;
-        end
-      end
+      wire [MACROS*MACRO_W-1:0] read_tiles;
+      wire [       ENTRY_W-1:0] write_entry;
+      wire [       ENTRY_W-1:0] read_entry;
+      wire [        COPIES-1:0] copy_head_valid;
+      wire [COPIES*COUNT_W-1:0] copy_count;
 
       // POISON COPIES
       // Data and residue bits are covered by the residue check at the row buffer encoder. The poison
@@ -113,29 +86,92 @@ module lmf_dma_land #(
         };
       end
 
-      // RAM GROUPS
-      // The row is split into groups of at most 128 lanes to keep each RAM below the replication
-      // limit of Verilator lint.
-      genvar group;
-      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        lmf_ram_sp #(
-            .DEPTH(ROWS),
-            .WIDTH(GROUP_W)
-        ) u_ram (
-            .clk  (clk),
-            .en   (s_valid || read),
-            .we   (s_valid),
-            .addr (s_valid ? write_pointer_reg : read_pointer_reg),
-            .wdata(write_entry[group*GROUP_W+:GROUP_W]),
-            .rdata(read_entry[group*GROUP_W+:GROUP_W])
-        );
+      assign read_entry = read_tiles[ENTRY_W-1:0];
+
+      // CONTROL COPIES
+      // Every group of eight macros has its own copy of the pointers and counts, so that no enable
+      // or address net drives more than eight macro pins. Synthesis does not merge the copies,
+      // because each register feeds back on itself. The macros are placed here rather than behind
+      // lmf_ram_sp, which would tile the row into 376 narrow macros under one enable.
+      genvar copy;
+      genvar slot;
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        reg  [   POINTER_W-1:0] write_pointer_reg;
+        reg  [   POINTER_W-1:0] read_pointer_reg;
+        reg  [     COUNT_W-1:0] stored_reg;  // rows in the RAM and not yet read
+        reg                     head_valid_reg;
+        reg  [MACRO_ADDR_W-1:0] address;
+        wire                    read;
+
+        // PORT SCHEDULE
+        // The RAM has one port and a landing row always takes it. A stored row is read only when
+        // the staging row will be empty in the next cycle, because the macro output is lost at the
+        // next write, so the head is taken in the cycle it appears.
+        assign read = (stored_reg != {COUNT_W{1'b0}}) && !s_valid && !head_valid_reg && stage_free;
+
+        always @* begin
+          address = {MACRO_ADDR_W{1'b0}};
+          address[POINTER_W-1:0] = s_valid ? write_pointer_reg : read_pointer_reg;
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            write_pointer_reg <= {POINTER_W{1'b0}};
+            read_pointer_reg  <= {POINTER_W{1'b0}};
+            stored_reg        <= {COUNT_W{1'b0}};
+            head_valid_reg    <= 1'b0;
+          end else begin
+            if (s_valid) begin
+              write_pointer_reg <= (write_pointer_reg == LAST_ENTRY) ? {POINTER_W{1'b0}}
+                                                                     : write_pointer_reg + POINTER_ONE;
+            end
+            if (read) begin
+              read_pointer_reg <= (read_pointer_reg == LAST_ENTRY) ? {POINTER_W{1'b0}}
+                                                                   : read_pointer_reg + POINTER_ONE;
+            end
+            if (s_valid && !read) stored_reg <= stored_reg + COUNT_ONE;
+            else if (read && !s_valid) stored_reg <= stored_reg - COUNT_ONE;
+            head_valid_reg <= read;
+          end
+        end
+
+        assign copy_head_valid[copy] = head_valid_reg;
+        assign copy_count[copy*COUNT_W+:COUNT_W] = stored_reg
+            + {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
+
+        // MACROS
+        for (slot = 0; slot < COPY_MACROS; slot = slot + 1) begin : g_slot
+          if (copy * COPY_MACROS + slot < MACROS) begin : g_macro
+            localparam integer INDEX = copy * COPY_MACROS + slot;
+
+            wire [MACRO_W-1:0] tile;
+
+            // Padding columns of the last macro are written as zero and never read.
+            if ((INDEX + 1) * MACRO_W <= ENTRY_W) begin : g_full
+              assign tile = write_entry[INDEX*MACRO_W+:MACRO_W];
+            end else begin : g_padded
+              assign tile = {
+                {((INDEX + 1) * MACRO_W - ENTRY_W) {1'b0}}, write_entry[ENTRY_W-1:INDEX*MACRO_W]
+              };
+            end
+
+            fakeram7_64x256 u_macro (
+                .clk    (clk),
+                .ce_in  (s_valid || read),
+                .we_in  (!read),
+                .addr_in(address),
+                .wd_in  (tile),
+                .rd_out (read_tiles[INDEX*MACRO_W+:MACRO_W])
+            );
+          end
+        end
       end
 
-      assign m_valid = head_valid_reg;
-      assign count   = stored_reg + {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
+      assign m_valid = copy_head_valid[0];
+      assign count   = copy_count[COUNT_W-1:0];
 
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_ram = m_ready;
+      wire unused_ram = ^{m_ready, copy_head_valid, copy_count, read_tiles};
       /* verilator lint_on UNUSEDSIGNAL */
 
     end

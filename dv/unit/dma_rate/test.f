@@ -2,17 +2,11 @@
 rtl/common/lmf_fifo.v
 rtl/common/lmf_skid.v
 rtl/common/lmf_ram_1r1w.v
-rtl/common/lmf_ram_sp.v
 rtl/common/lmf_secded_enc.v
 rtl/common/lmf_secded_dec.v
 rtl/common/lmf_res127.v
 rtl/common/lmf_res_check.v
-rtl/common/macros/fakeram7_128x64.v
-rtl/common/macros/fakeram7_2048x39.v
-rtl/common/macros/fakeram7_256x256.v
-rtl/common/macros/fakeram7_256x32.v
 rtl/common/macros/fakeram7_64x256.v
-rtl/common/macros/fakeram7_64x28.v
 rtl/common/macros/fakeregfile_128x64.v
 rtl/common/macros/fakeregfile_64x64.v
 rtl/common/macros/fakeregfile_32x46.v
