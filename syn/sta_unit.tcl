@@ -8,14 +8,13 @@ foreach lib [concat $::env(CELL_LIBS) $::env(MACRO_LIBS)] {
 }
 
 # LEAF MODELS
-# A leaf counts with the cells, area and macros of its own netlist at each of its instances.
+# A leaf counts with the cells, area and macros of its own netlist at each of its instances. Only
+# the leaves that synthesis bound are read, so a unit without leaves does not need their runs.
+set leaf_list [open $out/leaves.txt]
+set used_leaves [read $leaf_list]
+close $leaf_list
 set leaf_cells [dict create]
-foreach spec [expr {[info exists ::env(LEAVES)] ? $::env(LEAVES) : {}}] {
-  lassign [split $spec :] module sources params
-  set variant $module[expr {$params eq "" ? "" : "_[string map {= _ , _} $params]"}]
-  if {$module eq $::env(TOP)} {
-    continue
-  }
+foreach variant $used_leaves {
   set leaf_dir $::env(LEAF_DIR)/$variant
   read_liberty $leaf_dir/$variant.lib
   set summary [open $leaf_dir/$variant.summary]

@@ -12,7 +12,7 @@ fail() {
 }
 
 [ -f "$sources" ] || fail "$sources not found"
-for tool in yosys sta /usr/bin/time; do
+for tool in yosys sta timeout /usr/bin/time; do
   command -v $tool > /dev/null || fail "$tool not found"
 done
 libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
@@ -34,7 +34,7 @@ for param in ${params//,/ }; do
   SOURCES="-G$param $SOURCES"
 done
 SDC=syn/unit.sdc
-rm -f "$OUT"/*.v "$OUT"/*.lib "$OUT"/*.summary
+rm -f "$OUT"/*.v "$OUT"/*.lib "$OUT"/*.summary "$OUT"/*.rpt "$OUT"/*.log "$OUT"/*.mem "$OUT"/leaves.txt
 export TOP=$top SOURCES OUT SDC CELL_LIBS MACRO_LIBS
 
 # A leaf (LEAF=1) also leaves its timing model, interface and cell counts for the levels above.
@@ -44,12 +44,32 @@ else
   unset VARIANT
 fi
 
-/usr/bin/time -f %M -o "$OUT/yosys.mem" yosys -q -l "$OUT/yosys.log" -c syn/synth_unit.tcl \
-  > /dev/null 2>&1 || fail "synthesis, $OUT/yosys.log"
-/usr/bin/time -f %M -o "$OUT/sta.mem" sta -no_init -no_splash -exit syn/sta_unit.tcl \
-  > "$OUT/sta.log" 2>&1 || fail "timing, $OUT/sta.log"
+# Each tool gets STEP_TIMEOUT seconds, so that a run that hangs still ends with a failed step.
+limit=${STEP_TIMEOUT:-5400}
+/usr/bin/time -f %M -o "$OUT/yosys.mem" timeout $limit yosys -q -l "$OUT/yosys.log" \
+  -c syn/synth_unit.tcl > /dev/null 2>&1
+case $? in
+  0) ;;
+  124) fail "synthesis stopped after $limit s, $OUT/yosys.log" ;;
+  *) fail "synthesis, $OUT/yosys.log" ;;
+esac
+/usr/bin/time -f %M -o "$OUT/sta.mem" timeout $limit sta -no_init -no_splash -exit syn/sta_unit.tcl \
+  > "$OUT/sta.log" 2>&1
+case $? in
+  0) ;;
+  124) fail "timing stopped after $limit s, $OUT/sta.log" ;;
+  *) fail "timing, $OUT/sta.log" ;;
+esac
 summary=$(grep "^${VARIANT:-$top} slack " "$OUT/sta.log") || fail "timing, $OUT/sta.log"
 memory=$(sort -n "$OUT/yosys.mem" "$OUT/sta.mem" | tail -1)
+
+# REPORT SECTIONS
+report=$OUT/${VARIANT:-$top}
+grep -q "Chip area" "$OUT/area.rpt" 2> /dev/null || fail "no cell area in $OUT/area.rpt"
+grep -q "slack (" "$report.setup.rpt" 2> /dev/null || fail "no setup path in $report.setup.rpt"
+grep -q "slack (" "$report.hold.rpt" 2> /dev/null || fail "no hold path in $report.hold.rpt"
+[ -f "$report.drv.rpt" ] || fail "no $report.drv.rpt"
+[[ $summary =~ ^[^\ ]+\ slack\ -?[0-9.]+\ ps\ +[0-9]+\ cells ]] || fail "unparsed summary: $summary"
 
 status=pass
 case $summary in

@@ -4,6 +4,11 @@ set out $::env(OUT)
 set name [expr {[info exists ::env(VARIANT)] ? $::env(VARIANT) : $top}]
 regexp {set clock_period\s+(\d+)} [read [open $::env(SDC)]] -> clock_period
 
+# LEAVES IN USE
+set leaf_list [open $out/leaves.txt w]
+puts $leaf_list [lsort -unique $used_leaves]
+close $leaf_list
+
 set lib_args {}
 foreach lib $::env(CELL_LIBS) {
   read_liberty -lib $lib
