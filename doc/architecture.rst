@@ -1869,11 +1869,8 @@ Known limits
   and the next address on its ID.
 - A poisoned word stops a store at chunk granularity. At fewer than 256 lanes a chunk holds
   several rows, so clean rows that share a chunk with the poisoned one are not sent either.
-- Timing is known before placement only. At full size the unit has 221 ps of setup slack at the
-  slow corner (see the synthesis note), and its worst path ends at the write port of the row
-  buffer macros. That figure predates the landing queue. A 16-lane build with the queue has
-  224 ps of slack, against 218 ps without it, and 81,667 cells against 69,376. The full-size
-  build has not been run again.
+- Timing is known before placement only. At full size, with the landing queue in macros, the unit
+  has 164 ps of setup slack at the slow corner (see the synthesis note).
 
 Key and twiddle streamer
 ------------------------

@@ -71,10 +71,45 @@ the scratchpad slice.
 A unit's cells, area and macros include those of every leaf instance in it, at the figures of the
 leaf's own netlist. The total adds the units and the glue, so no leaf is counted twice.
 
-``make synth`` exits non-zero, with a ``FAIL`` line, when a step cannot run, when a report line is
-missing, or when any step has negative setup slack. ``STEP_PREFIX`` is put in front of every unit and
-glue step, for example a ``flock`` on a machine where large jobs take turns. Leaves are small and run
-without it.
+Every step runs to the end, whether or not an earlier one failed. The run then writes
+``build/synth/table.txt`` with one row per step and a total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - content
+   * - step
+     - leaf variant, unit or ``lmf_top``
+   * - kind
+     - ``leaf``, ``unit`` or ``glue``
+   * - setup slack
+     - worst setup slack at the slow corner, in ps
+   * - cells
+     - standard cells, with each leaf instance counted at its own netlist's figure
+   * - cell area
+     - area of those cells, in um2
+   * - macros
+     - fakeram and fakeregfile macros, leaves included
+   * - wall
+     - wall time of the step, in s
+   * - memory
+     - peak resident memory of Yosys or OpenSTA, whichever is higher, in MB
+
+The total adds cells, area and macros over the units and the glue, because every leaf is already
+counted in its unit. Its wall time is that of the whole run, and its memory the highest of any
+step. ``make synth`` exits non-zero, with a ``FAIL`` line, when any of these holds:
+
+- a step has negative setup slack;
+- a step cannot run, runs past ``STEP_TIMEOUT`` seconds in Yosys or OpenSTA (5,400 by default), or
+  stops without its result line, in which case its row gives the reason and the total is marked
+  incomplete;
+- the area, setup, hold or design rule report of a step is missing, or its summary line does not
+  parse;
+- fewer rows than steps were reported.
+
+``STEP_PREFIX`` is put in front of every unit and glue step, for example a ``flock`` on a machine
+where large jobs take turns. Leaves are small and run without it.
 
 Constraints
 -----------
@@ -174,11 +209,14 @@ are counted on their own, and include the leaves nested in a leaf.
 adder (``lmf_modadd``) to its result register and takes 2,342 ps after the 500 ps input budget. The
 path needs a second adder stage or a registered modulus in the lane, which has not been done.
 
-The first run was stopped after the units below, and the other units and the glue of ``lmf_top``
-have not been timed with this flow yet, so no total is given. Each step stayed under 3.1 GB. The
-same unit step run on its own for ``lmf_mmu_top`` (``syn/synth_unit.sh build/synth
-lmf_mmu_top:rtl/mmu/mmu.f``, without the leaf list) gave +137.5 ps, 88,767 cells and 11,505.7 um2,
-because the black-box options change the order in which the design is read.
+The first run was stopped after the first five units below. The memory manager and the data DMA
+were then run again as single unit steps with the leaf list of the ``Makefile``
+(``syn/synth_unit.sh`` under ``flock``, as ``make synth`` runs them), and the table gives those
+figures. The memory manager's step first stopped in OpenSTA at a missing leaf model, although the
+unit has no leaves, and its timing was rerun on the same netlist once OpenSTA read only the leaves
+in use. Its wall time (708 s of Yosys and 32 s of OpenSTA) is that of a machine shared with other
+large jobs, on which Yosys used 100 s of CPU time. The other units have not been timed with this
+flow yet, so no total is given. Each step stayed under 3.1 GB.
 
 .. list-table:: Units, slow corner, 2,500 ps
    :header-rows: 1
@@ -214,14 +252,33 @@ because the black-box options change the order in which the design is read.
      - 0
      - 485 s
    * - ``lmf_mmu_top``
-     - +145.4 ps
-     - 88,984
-     - 11,531.6 um2
+     - +85.5 ps
+     - 88,773
+     - 11,520.6 um2
      - 212
-     - 181 s
+     - 740 s
+   * - ``lmf_dma_top``
+     - +164.1 ps
+     - 192,788
+     - 28,212.6 um2
+     - 91
+     - 172 s
+
+The key streamer shares none of the modules that changed in the data DMA, so it was not run again.
+The memory manager was last timed at +145.4 ps, before its handle table became per-context banks.
+Its worst path now runs from a register through an ``INVx1`` that drives 82 fF of macro pins
+(540 ps) into a carry chain. It meets timing, and the inverter will be resized when the layout
+repairs the net.
+
+The glue of ``lmf_top`` synthesizes to a single tie-low cell, because every connection between
+units is a plain wire. After the units are removed it has 211,792 input and 224,041 output port
+bits. OpenSTA did not finish the first timing update of that netlist within 17 minutes, so the glue
+has no timing figure yet. The step is bounded by ``STEP_TIMEOUT`` (5,400 s by default), so a
+``make synth`` run still ends with a failed glue row.
 
 Before this flow existed, the other control units were synthesized flat at full size from their
-own file lists with the same constraints. ``lmf_mmu_top`` then missed by 21.1 ps.
+own file lists with the same constraints. ``lmf_mmu_top`` then missed by 21.1 ps. The data DMA row
+predates its store landing queue.
 
 .. list-table:: Control units synthesized flat, earlier
    :header-rows: 1
@@ -270,5 +327,12 @@ Critical paths
   dispatch choice and the fetch planning, so both inputs are now registered on entry. A context is
   held for two cycles after its command leaves instead of one, and ``CTX_STATUS.HALTED`` is masked
   with the live halt bit so that it falls with the bit.
-- The worst path of ``lmf_dma_top`` ends at the write port of the row buffer macros, and that of
-  ``lmf_cmd_top`` in the operand checker of the expander (``u_check``).
+- ``lmf_dma_top`` missed by 13.6 ns when its store landing queue was first moved into macros
+  through ``lmf_ram_sp``. The wrapper tiled the two rows into 376 ``fakeram7_64x28`` macros, and
+  ``spm_rd_rsp_valid`` drove all of their enable and address pins (1,880 fF) through one gate.
+  Synthesis sizes that gate for the 3.9 fF it assumes at a module output and inserts no buffer
+  tree, so such a net is slow until placement repairs it. The queue now uses 41
+  ``fakeram7_64x256`` macros, and each group of eight has its own copy of the queue pointers, so no
+  control net drives more than eight macro pins. The worst path (+164.1 ps) now ends at the write
+  address of the 50 row buffer macros, where one ``AO21x1`` drives 250 fF and takes 1,629 ps.
+- The worst path of ``lmf_cmd_top`` lies in the operand checker of the expander (``u_check``).
