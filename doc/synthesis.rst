@@ -273,8 +273,12 @@ repairs the net.
 The glue of ``lmf_top`` synthesizes to a single tie-low cell, because every connection between
 units is a plain wire. After the units are removed it has 211,792 input and 224,041 output port
 bits. OpenSTA did not finish the first timing update of that netlist within 17 minutes, so the glue
-has no timing figure yet. The step is bounded by ``STEP_TIMEOUT`` (5,400 s by default), so a
-``make synth`` run still ends with a failed glue row.
+has no timing figure yet. Its run time grows with the square of the port count: a module of 5,000
+input ports wired to 5,000 outputs takes 5 s and one of 20,000 takes 72 s, with the same
+constraints. The glue therefore needs a timing method that does not expose every unit pin. Because
+it holds no logic, every path between two units is a wire from a registered or once-decoded output
+to an input, within the 500 ps budgets on each side. The step is bounded by ``STEP_TIMEOUT``
+(5,400 s by default), so a ``make synth`` run still ends, with a failed glue row.
 
 Before this flow existed, the other control units were synthesized flat at full size from their
 own file lists with the same constraints. ``lmf_mmu_top`` then missed by 21.1 ps. The data DMA row
