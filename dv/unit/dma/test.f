@@ -6,6 +6,7 @@ rtl/common/lmf_secded_enc.v
 rtl/common/lmf_secded_dec.v
 rtl/common/lmf_res127.v
 rtl/common/lmf_res_check.v
+rtl/common/macros/fakeram7_64x256.v
 rtl/common/macros/fakeregfile_128x64.v
 rtl/common/macros/fakeregfile_64x64.v
 rtl/common/macros/fakeregfile_32x46.v
@@ -14,12 +15,14 @@ rtl/dma/lmf_dma_xlt.v
 rtl/dma/lmf_dma_plan.v
 rtl/dma/lmf_dma_ids.v
 rtl/dma/lmf_dma_drain.v
+rtl/dma/lmf_dma_land.v
 rtl/dma/lmf_dma_store.v
 rtl/dma/lmf_dma_wr.v
 rtl/dma/lmf_dma_ring.v
 rtl/dma/lmf_dma_front.v
 rtl/dma/lmf_dma_rowbuf.v
 rtl/dma/lmf_dma_stage.v
+rtl/dma/lmf_dma_addr.v
 rtl/dma/lmf_dma_top.v
 dv/bfm/lmf_axi_mem_model.sv
 dv/unit/dma/tb_dma.sv
