@@ -80,6 +80,7 @@ module lmf_mmu_ctl #(
   localparam DECQ_DEPTH = 8;
   localparam RELQ_CREDIT = 5;  // issued step and four stages
   localparam DECQ_CREDIT = 3;  // issued step and two stages
+  localparam RELQ_SWEEP = 2;  // queued versions above which the sweep waits
   localparam integer HANDLE_LAST_INDEX = HANDLES - 1;
   localparam [HANDLE_W-1:0] HANDLE_ONE = 1;
   localparam [HANDLE_W-1:0] HANDLE_LAST = HANDLE_LAST_INDEX[HANDLE_W-1:0];
@@ -159,16 +160,21 @@ module lmf_mmu_ctl #(
   // ISSUE
   // Deferred drops go first, then the sweep and the window sources take turns. Retire steps go
   // ahead of bind steps because a bind may be waiting for its slot to be retired.
+  // The sweep of a large context frees versions faster than the release engine walks them. It
+  // waits while more than RELQ_SWEEP versions are queued, because a full queue would close the
+  // pipeline to every other context and put their freed pages behind the whole sweep.
   reg               s0_valid_reg;
   reg  [STEP_W-1:0] s0_step_reg;
   reg               sweep_turn_reg;
   wire              relq_room = relq_count <= (RELQ_DEPTH - RELQ_CREDIT);
+  wire              sweep_room = relq_count <= RELQ_SWEEP;
   wire              decq_room = decq_count <= (DECQ_DEPTH - DECQ_CREDIT);
   wire              open = !init_busy_reg && relq_room;
   wire              take_dec = open && decq_valid;
   wire              window_room = open && !decq_valid && decq_room;
   wire              window_any = ret_step_valid || bind_step_valid;
-  wire              take_sweep = window_room && sweep_step_valid && (sweep_turn_reg || !window_any);
+  wire              sweep_go = sweep_turn_reg || !window_any;
+  wire              take_sweep = window_room && sweep_room && sweep_step_valid && sweep_go;
   wire              take_ret = window_room && !take_sweep && ret_step_valid;
   wire              take_bind = window_room && !take_sweep && !ret_step_valid && bind_step_valid;
   reg  [STEP_W-1:0] dec_step;
