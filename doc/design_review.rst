@@ -208,7 +208,9 @@ from an independent review. Where the covering test has not landed or fails, the
      - A faulted context holds 1,900 of 2,048 pages while the other fifteen contexts run. Their retire
        rate must not drop by more than 1 % across the release.
      - medium
-     - None needed so far. At 16 lanes a limb of 1,024 words takes 16 pages, so only three of the others'
-       jobs fit beside the faulted context and the comparison also measures the jobs admitted into the
-       freed pages.
-     - ``top_contain_release_busy`` fails its rate check (19.2 % drop) and is a known issue.
+     - The memory manager's sweep of the faulted context filled the release queue and closed the
+       control pipeline to every context. The sweep now waits while more than two versions are
+       queued. The others run in-place ``MUL`` and ``ADD`` chains of 32 pages that keep the MAU busy,
+       because at 16 lanes only four jobs of the smallest limb fit beside the faulted context.
+     - ``top_contain_release_busy`` passes (rate 4.4 % higher after the abort, longest bind wait
+       during the kill 15 cycles against 15 before, 29 without the fix).

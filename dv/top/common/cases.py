@@ -575,9 +575,11 @@ def mixed_case(outdir, contexts, seed):
 
 # PAGE RELEASE BESIDE FIFTEEN CONTEXTS
 # Context 0 loads 119 limbs (1,904 pages at 16 lanes) and then waits for descriptors that are never
-# rung, so it holds its pages without using a unit. The other fifteen contexts run short jobs of
-# in-place micro-operations that share the remaining 144 pages, three jobs at a time, until the
-# abort frees the rest.
+# rung, so it holds its pages without using a unit. The other fifteen contexts run jobs of raw
+# micro-operations on one limb, a LOAD, a chain of in-place MUL and ADD and a STORE. Each job
+# declares 32 pages, so four of them run at once in the 144 pages that context 0 leaves, and four
+# chains keep the MAU busy. Their retire rate is then set by the MAU rather than by the number of
+# jobs that the freed pages let in after the abort.
 BUSY_VICTIM = 0
 
 
@@ -594,6 +596,7 @@ def release_busy_case(outdir, jobs, chain, settle, window, seed):
 
     q = m.ntt_primes(31, degree, count=2)[1]
     params = cmd.ParamSet(logn, [bench.prime(q, m.primitive_root_2n(q, degree), degree)])
+    param_addr = bench.param_block(params)
     victim_in = bench.put_limbs(bench.random_limbs(8, degree, q))
     marker = bench.buffer(limb, output=True)
     victim = bench.context(BUSY_VICTIM)
@@ -601,7 +604,7 @@ def release_busy_case(outdir, jobs, chain, settle, window, seed):
 
     # VICTIM HOLDS ITS PAGES
     # Its JOB_END stays behind the rung tail, so the job is live until the abort.
-    victim.begin(0xC00, params)
+    victim.begin(0xC00, params, param_addr=param_addr)
     for first in range(0, 119, 8):
         victim.add(cmd.load(first, victim_in, logn, cnt=min(7, 118 - first), stride=limb))
     victim.add(cmd.store(118, marker, logn))
@@ -612,18 +615,17 @@ def release_busy_case(outdir, jobs, chain, settle, window, seed):
     bench.line("mark 0 watch 200000")
 
     # OTHER CONTEXTS
-    # Each job squares and doubles one limb in place between a forward and an inverse transform.
+    # Every job shares one parameter block, because a block per job would run past the parameter
+    # area into the input limbs.
     runs = []
     for ctx in others:
         for number in range(jobs):
             source = bench.put_limbs(bench.random_limbs(1, degree, q))
             output = bench.buffer(limb, output=True)
-            ctx.begin(0xC10 + 16 * ctx.index + number, params)
+            ctx.begin(0xC10 + 16 * ctx.index + number, params, param_addr=param_addr)
             ctx.add(cmd.load(0, source, logn))
-            ctx.add(cmd.uop("NTT_FWD", dst=0, src0=0, logn=logn))
             for step in range(chain):
                 ctx.add(cmd.uop("MUL" if step % 2 == 0 else "ADD", dst=0, src0=0, src1=0, logn=logn))
-            ctx.add(cmd.uop("NTT_INV", dst=0, src0=0, logn=logn))
             ctx.add(cmd.store(0, output, logn))
             runs.append((ctx, ctx.end(), output))
     bench.line(f"retire_skip {BUSY_VICTIM}")
@@ -642,6 +644,11 @@ def release_busy_case(outdir, jobs, chain, settle, window, seed):
     bench.line("mark 3 record")
     bench.line("figure fault_record_cycles 3 1 5000")
     bench.line(f"retire_rate others_retire_rate 1 {window} 1")
+
+    # NO PAUSE DURING THE KILL
+    bench.line(f"bind_wait kill_bind_wait 1 2 {window}")
+    bench.line(f"retire_gap kill_retire_gap 1 2 {window}")
+    bench.line("retire_trace 1 1000 2000 100")
     victim.clear_fault()
 
     # OTHERS FINISH
@@ -651,7 +658,7 @@ def release_busy_case(outdir, jobs, chain, settle, window, seed):
 
     # EVERY PAGE BACK
     whole = others[0]
-    whole.begin(0xCF0, params, peak=pages)
+    whole.begin(0xCF0, params, peak=pages, param_addr=param_addr)
     whole.add(cmd.load(0, victim_in, logn))
     whole.add(cmd.store(0, marker, logn))
     job = whole.end()

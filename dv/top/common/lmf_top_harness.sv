@@ -692,6 +692,7 @@ module lmf_top_harness #(
   int     retire_skip = -1;
   int     retire_count = 0;
   longint retire_log    [RETIRE_LOG];
+  byte    retire_ctx_log[RETIRE_LOG];
   int     ntt_reissues  [`LMF_CTXS];
   int     ntt_twiddles  [`LMF_CTXS];
   longint kill_done_cycle = -1;
@@ -711,6 +712,7 @@ module lmf_top_harness #(
       if (dut.ret_valid && tag_ctx[dut.ret_tag] >= 0) begin
         if (tag_ctx[dut.ret_tag] != retire_skip && retire_count < RETIRE_LOG) begin
           retire_log[retire_count] = cycle;
+          retire_ctx_log[retire_count] = byte'(tag_ctx[dut.ret_tag]);
           retire_count++;
         end
         tag_ctx[dut.ret_tag] = -1;
@@ -794,6 +796,92 @@ module lmf_top_harness #(
       if (drop > real'(limit))
         report($sformatf("%s: retire rate drops by %.2f percent, limit %0d", name, drop, limit));
     end
+  endtask
+
+  // BIND WAITS
+  // Each run of cycles in which the scoreboard's bind request waits for the memory manager is
+  // logged by its first cycle and length. A run still open counts up to the current cycle.
+  localparam int BIND_LOG = 65536;
+  int     bind_runs = 0;
+  longint bind_run_start [BIND_LOG];
+  longint bind_run_length[BIND_LOG];
+  longint bind_wait_from = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.bind_valid && !dut.bind_ready) begin
+      if (bind_wait_from < 0) bind_wait_from = cycle;
+    end else if (bind_wait_from >= 0) begin
+      if (bind_runs < BIND_LOG) begin
+        bind_run_start[bind_runs]  = bind_wait_from;
+        bind_run_length[bind_runs] = cycle - bind_wait_from;
+        bind_runs++;
+      end
+      bind_wait_from = -1;
+    end
+  end
+
+  function automatic longint longest_bind_wait(input longint from, input longint to);
+    longint longest;
+    longest = 0;
+    for (int k = 0; k < bind_runs; k++)
+      if (bind_run_start[k] >= from && bind_run_start[k] < to && bind_run_length[k] > longest)
+        longest = bind_run_length[k];
+    if (bind_wait_from >= from && bind_wait_from < to && cycle - bind_wait_from > longest)
+      longest = cycle - bind_wait_from;
+    return longest;
+  endfunction
+
+  // The longest bind wait from cycle at to cycle stop must not exceed the longest of the WINDOW
+  // cycles before at.
+  task automatic bind_wait(input string name, input longint at, input longint stop, input int window);
+    longint earlier;
+    longint later;
+    while (cycle < stop + 1) @(posedge clk);
+    earlier = longest_bind_wait(at - window, at);
+    later   = longest_bind_wait(at, stop);
+    $display("figure %s = %0d cycles from cycle %0d to %0d (limit %0d, the longest before)", name, later,
+             at, stop, earlier);
+    if (bind_runs == BIND_LOG) report("bind wait log full");
+    else if (later > earlier)
+      report($sformatf("%s: a bind waits %0d cycles, against %0d before", name, later, earlier));
+  endtask
+
+  // Counted retires per context in steps of STEP cycles around a cycle, for finding a pause.
+  task automatic retire_trace(input longint at, input int lead, input int trail, input int step);
+    int    count[`LMF_CTXS];
+    int    total;
+    string line;
+    while (cycle < at + trail + 1) @(posedge clk);
+    $display("retire trace around cycle %0d, contexts 0 to %0d", at, `LMF_CTXS - 1);
+    for (longint from = at - lead; from < at + trail; from += step) begin
+      total = 0;
+      for (int c = 0; c < `LMF_CTXS; c++) count[c] = 0;
+      for (int k = 0; k < retire_count; k++) begin
+        if (retire_log[k] >= from && retire_log[k] < from + step) begin
+          count[retire_ctx_log[k]]++;
+          total++;
+        end
+      end
+      line = $sformatf("retire trace %6d %3d ", from - at, total);
+      for (int c = 0; c < `LMF_CTXS; c++) line = {line, $sformatf(" %0d", count[c])};
+      $display("%s", line);
+    end
+  endtask
+
+  // The longest gap without a counted retire from cycle at to cycle stop must not exceed the
+  // longest gap of the WINDOW cycles before at.
+  task automatic retire_gap(input string name, input longint at, input longint stop, input int window);
+    longint earlier;
+    longint later;
+    while (cycle < stop + 1) @(posedge clk);
+    earlier = longest_gap(at - window, at);
+    later   = longest_gap(at, stop);
+    $display("figure %s = %0d cycles from cycle %0d to %0d (limit %0d, the longest gap before)", name,
+             later, at, stop, earlier);
+    if (retire_count == RETIRE_LOG) report("retire log full");
+    else if (later > earlier)
+      report($sformatf("%s: a gap of %0d cycles without a retire, against %0d before", name, later,
+                       earlier));
   endtask
 
   // TWIDDLE SLOT UPSET
@@ -1493,6 +1581,18 @@ module lmf_top_harness #(
         void'($sscanf(text, "%s %s %d %d %d", command, name, a, b, c));
         if (figure[a] < 0) report($sformatf("%s lacks its mark", name));
         else retire_rate(name, figure[a], int'(b), int'(c));
+      end else if (command == "retire_trace") begin
+        void'($sscanf(text, "%s %d %d %d %d", command, a, b, c, d));
+        if (figure[a] < 0) report("retire_trace lacks its mark");
+        else retire_trace(figure[a], int'(b), int'(c), int'(d));
+      end else if (command == "bind_wait") begin
+        void'($sscanf(text, "%s %s %d %d %d", command, name, a, b, c));
+        if (figure[a] < 0 || figure[b] < 0) report($sformatf("%s lacks its marks", name));
+        else bind_wait(name, figure[a], figure[b], int'(c));
+      end else if (command == "retire_gap") begin
+        void'($sscanf(text, "%s %s %d %d %d", command, name, a, b, c));
+        if (figure[a] < 0 || figure[b] < 0) report($sformatf("%s lacks its marks", name));
+        else retire_gap(name, figure[a], figure[b], int'(c));
       end else if (command == "twiddle_flip") begin
         void'($sscanf(text, "%s %d %d", command, a, b));
         tw_flip_beat = int'(a);
