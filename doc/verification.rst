@@ -779,7 +779,9 @@ Note that the bind wait during the kill is equal to its limit, so the check has 
 seed. The sweep still takes every other step while the other contexts bind, so a bind during the
 kill can take a few cycles longer than one beside the sweep of an ordinary job end. Two loads that
 we tried and did not commit (chains of 16 and 24 operations) gave 17 cycles against 15 and 15 against
-7, and fail the check.
+7, and fail the check. With chains of 24 the retire gap during the kill (110 cycles) was also longer
+than any in the 5,000 cycles before (89), so both checks depend on the load as well as on the
+memory manager.
 
 Pause during a kill
 ~~~~~~~~~~~~~~~~~~~
