@@ -35,7 +35,7 @@ if [ -f "$testdir/test.f" ]; then
   groups=()
   image=$out/obj
   cflags=(-CFLAGS -O0)
-  makeflags=()
+  makeflags=(VM_PARALLEL_BUILDS=0)
 else
   lanes=$(printf '%s\n' "${args[@]}" | sed -n 's/^+lanes=//p')
   pages=$(printf '%s\n' "${args[@]}" | sed -n 's/^+pages=//p')
@@ -53,9 +53,11 @@ fi
 
 # BUILD
 # Unit tests compile their C++ at -O0, because most of them simulate for seconds and at -Os or -O1
-# the compiler takes longer than the simulations save. A shared top-level build serves dozens of runs
-# of tens of thousands of cycles each, which run about five times faster at -O1. Its slow part
-# (constructors and initial settling, run once) stays at -O0. CXX_OPT overrides all of these.
+# the compiler takes longer than the simulations save. Their generated files are compiled as one
+# file without precompiled headers, which takes half the CPU time of one compile per file. A shared
+# top-level build serves dozens of runs of tens of thousands of cycles each, which run about five
+# times faster at -O1. Its slow part (constructors and initial settling, run once) stays at -O0.
+# CXX_OPT overrides all of these.
 if [ -n "${CXX_OPT:-}" ]; then
   cflags=(-CFLAGS "$CXX_OPT")
   makeflags=()
