@@ -1814,9 +1814,37 @@ and later builds copy them in before make runs. The copies are touched, because 
 objects depend on the model's makefile. With the copy, the ``skid`` unit test took 3.2 s of user time to
 build and run, against 13.4 s for ``fifo``, which compiled the library.
 
+A unit test's model is compiled as one file (make with ``VM_PARALLEL_BUILDS=0``), which also skips
+the two precompiled headers. Verilator chooses one compile per generated file for all but the
+smallest models, and each of those files reads the whole header set again. We compared the two
+with one make job on the shared host. Every build but the ``mau_target`` one per file had the
+runtime library already built, and that one compiled it too (about 11 CPU s of its figure).
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - one compile per file
+     - one file
+   * - ``mmu_release``
+     - 25.9 CPU s
+     - 11.9 CPU s
+   * - ``mau_target`` (256 lanes, 167 generated files)
+     - 165.7 CPU s
+     - 96.9 CPU s
+   * - ``perm_full`` (256 lanes, 48 generated files)
+     - 92.1 CPU s
+     - 107.2 CPU s
+
+The permutation model has fewer and larger files, and one file is slower there, but the 34 small
+unit models save more than that between them. Each 256-lane file took 1.3 GB of compiler memory.
+A shared top-level build keeps one compile per
+file, because its slow code is compiled at a lower level than its fast code and the single file
+would take the fast level for both.
+
 The Verilator and slang runs of ``lmf_top`` at full size are two separate jobs that start first, and
 the rest run beside them. In the two-core run below, the Verilator lint of ``lmf_top`` took 227 s and
-its slang run 2 s, the scratchpad, NTT, arithmetic and permutation units 29 to 64 s each and every
+its slang run 2 s, the scratchpad, NTT, arithmetic and permutation units 24 to 65 s each and every
 other build a few seconds, so the lint step lasts as long as the Verilator lint of ``lmf_top``. Linting the unit file lists at 16 lanes would not shorten the run on two cores, and slang
 rejects ``lmf_dma_store`` at 16 lanes (a shift by the whole width of its stage register), so the
 units are linted at full size.
@@ -1832,9 +1860,10 @@ We ran ``.ci/run`` on a clean clone of this tree on two cores, with an empty ``H
 .. code-block:: sh
 
    git clone <repository> clone && cd clone
-   HOME=$(mktemp -d) JOBS=2 taskset -c 0,1 bash .ci/run
+   taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) bash .ci/run
 
-The other six cores of the host were busy with other builds during the run. ``.ci/run`` prints the wall time and the CPU time (user and system) of each step.
+The other six cores of the host were busy with other builds during the run, at a load average
+near 30. ``.ci/run`` prints the wall time and the CPU time (user and system) of each step.
 
 .. list-table::
    :header-rows: 1
@@ -1844,26 +1873,63 @@ The other six cores of the host were busy with other builds during the run. ``.c
      - CPU
    * - ``make lint``
      - 227 s
-     - 406 s
-   * - ``make test``, 121 runs
-     - 1,657 s
-     - 3,242 s
+     - 411 s
+   * - ``make test``, 147 runs
+     - 2,240 s
+     - 4,325 s
    * - ``make elab``
-     - 315 s
-     - 604 s
+     - 268 s
+     - 527 s
    * - ``make mutants``
-     - 591 s
-     - 1,131 s
+     - 451 s
+     - 876 s
 
-The longest runs of ``make test`` were ``top_reset`` in Icarus (325 s), ``perm_full`` (230 s), the
-two shared harness builds with their first tests (211 s and 213 s), ``ntt_target`` (210 s),
-``mau_target`` (172 s) and ``top_regs`` in Icarus (135 s). Every other run took under 100 s. Elab
-lasted as long as its ``lmf_top`` job (315 s), while the permutation unit (254 s) and then every other
-build ran on the second core.
+The whole run took 3,189 s (53 minutes) and ended with ``146 passed, 0 failed``. This is inside
+the 60 minutes that CI has on two cores, but above the 50 minutes we aim at, and every test added
+from here on adds half its CPU time to the run.
 
-The whole run took 2,793 s (47 minutes) and ended with ``120 passed, 0 failed``. An earlier run of
-the tree with four harness sizes, before these changes, took 222 s for lint,
-2,307 s for test and 515 s for elab on two cores, and its mutants were not timed there.
+The steps keep both cores busy, so the run lasts about half its CPU time. In ``make test`` that
+time went to the following parts, each a single-threaded job on one core, from the build and run
+times in the run logs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - jobs
+     - seconds
+   * - harness builds (16 x 256 and 16 x 2,048 pages)
+     - 2
+     - 241 and 351
+   * - top-level runs in Verilator
+     - 72
+     - 1,705
+   * - top-level runs in Icarus (``top_reset``, ``top_regs``, ``top_first_read``)
+     - 3
+     - 253, 152 and 73
+   * - unit builds in Verilator
+     - 38
+     - 879
+   * - unit runs in Verilator
+     - 38
+     - 278
+   * - unit runs in Icarus
+     - 33
+     - 382
+
+The four 256-lane unit builds take 546 s of the unit builds (``ntt_target`` 197 s,
+``perm_full`` 191 s, ``mau_target`` 136 s and ``ntt_large`` 22 s), and the other 34 about 10 s
+each. Of the 16 x 2,048 runs, ``top_bootstrap_1024`` took 208 s and the four upset campaigns
+74 to 79 s each. The Icarus top-level tests already run at the smallest size that their cases
+allow (16 lanes and the 256 pages that their preparation scripts are written for).
+
+Outside ``make test`` the largest single costs are the Yosys ``check`` pass on the flattened
+``lmf_top`` and permutation unit (185 s of 263 s and 175 s of 228 s), the PDR proof of
+mutant ``m01`` (172 s) and the unmutated Icarus runs that ``make mutants`` makes before judging
+its rows (228 s for 13 tests).
+
+An earlier run, on the tree as it stood with 121 test runs and one compile per generated file of a
+unit model, took 2,793 s (47 minutes).
 
 Mutation testing
 ----------------

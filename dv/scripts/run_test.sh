@@ -54,7 +54,7 @@ fi
 # BUILD
 # Unit tests compile their C++ at -O0, because most of them simulate for seconds and at -Os or -O1
 # the compiler takes longer than the simulations save. Their generated files are compiled as one
-# file without precompiled headers, which takes half the CPU time of one compile per file. A shared
+# file without precompiled headers, which halves the CPU time of a small model's build. A shared
 # top-level build serves dozens of runs of tens of thousands of cycles each, which run about five
 # times faster at -O1. Its slow part (constructors and initial settling, run once) stays at -O0.
 # CXX_OPT overrides all of these.
