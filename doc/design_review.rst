@@ -176,11 +176,12 @@ from an independent review. Where the covering test has not landed or fails, the
      - Eight back-to-back products on resident limbs take 325 cycles each against 284. The write stream
        claims its bank after the two reads, starts each product late and loses its bank once per page.
      - medium
-     - The write stream claims its bank ahead of the reads, which gives 274 cycles. The change shifts
-       the memory model's random latencies in ``top_contain_watchdog``, whose last job then overruns
-       its budget at the default seed, as the design without the change does at other seeds.
+     - The write stream claims its bank ahead of the reads, which gives 274 cycles. The change shifted
+       the memory model's random latencies in ``top_contain_watchdog``, whose job after the fault
+       clear overran the victim's 800-cycle budget, as it did without the change at other seeds. That
+       job now gets a budget of its own.
      - ``top_mul_rate`` (16-lane proxy of the 256-lane target) and the ``mau`` unit test, pass in
-       Verilator.
+       Verilator. The 256-lane ``top_target_mul`` runs under ``make top-target``.
    * - R3-3
      - An upset sets the poison bit of a good word in the product's delay line. The write port skips its
        residue check for poisoned words, so the word is stored as poison and the context later faults
@@ -217,3 +218,21 @@ from an independent review. Where the covering test has not landed or fails, the
        because at 16 lanes only four jobs of the smallest limb fit beside the faulted context.
      - ``top_contain_release_busy`` passes (rate 4.4 % higher after the abort, longest bind wait
        during the kill 15 cycles against 15 before, 29 without the fix).
+   * - R3-7
+     - ``KEYSWITCH``, ``CMULT`` and ``ROTATE`` took one prime per digit and one special prime, and left
+       the division by P to software.
+     - high
+     - Digits of 1 to 3 primes with as many special primes, raised by base conversion over every prime
+       of the digit, and ModDown (conversion from the special primes, subtraction, multiply by
+       P^-1 mod q_i) in the microcode, so the commands end over Q.
+     - ``top_keyswitch_d3a1_*``, ``top_keyswitch_d1a3_*``, ``top_keyswitch_d2a2_*`` (N = 2,048 and
+       4,096), ``top_cmult_d2a2_2048``, ``top_rotate_d2a2_2048``, ``top_ckks_chain_2048``, and the
+       model's check against a direct big-integer switch.
+   * - R3-8
+     - ``make synth`` stalled in Yosys on the whole hierarchy, and the datapath units had never been
+       timed at full size.
+     - medium
+     - Bottom-up synthesis: each module repeated per lane once, then each unit at full size with
+       those modules as black boxes carrying their timing models. The DMA's landing queue moved into
+       macros, and the arithmetic lane's modular adder takes two stages.
+     - ``make synth``, unit by unit. The table in the synthesis note gives the units timed so far.
