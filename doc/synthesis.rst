@@ -113,8 +113,10 @@ and out of its leaves, and the leaves have lines of their own in the results.
 Results
 -------
 
-The leaves below were measured by the first ``make synth`` run. Cells and area exclude macros, which
-are counted on their own, and include the leaves nested in a leaf.
+The leaves below were measured with the leaf steps of the flow, each run as ``syn/synth_full.sh``
+runs it (``LEAF=1``, every earlier leaf in ``LEAVES``). Cells and area exclude macros, which are
+counted on their own, and include the leaves nested in a leaf. Wall time and peak memory are those
+of the Yosys and OpenSTA runs of the step on a shared machine.
 
 .. list-table:: Leaves, slow corner, 2,500 ps
    :header-rows: 1
@@ -124,55 +126,71 @@ are counted on their own, and include the leaves nested in a leaf.
      - cells
      - cell area
      - macros
+     - wall time
+     - peak memory
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 1)
      - +317.8 ps
      - 15,083
      - 2,148.9 um2
      - 0
+     - 27 s
+     - 190 MB
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 40)
      - +303.8 ps
      - 15,506
      - 2,289.9 um2
      - 0
+     - 31 s
+     - 191 MB
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 74)
      - +325.8 ps
      - 15,891
      - 2,412.6 um2
      - 0
+     - 30 s
+     - 194 MB
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 80)
      - +411.0 ps
      - 15,921
      - 2,432.9 um2
      - 0
+     - 31 s
+     - 194 MB
    * - ``lmf_ntt_bfly``
-     - +751.9 ps
-     - 20,533
-     - 3,142.1 um2
+     - +749.5 ps
+     - 20,795
+     - 3,180.1 um2
      - 0
+     - 28 s
+     - 173 MB
    * - ``lmf_mau_lane``
-     - -415.7 ps
-     - 16,825
-     - 2,452.2 um2
+     - +467.5 ps
+     - 17,076
+     - 2,506.5 um2
      - 0
+     - 13 s
+     - 164 MB
    * - ``lmf_scale_lane``
      - +221.7 ps
      - 30,714
      - 4,243.6 um2
      - 0
+     - 235 s
+     - 251 MB
    * - ``lmf_spm_slice``
-     - +718.0 ps
-     - 878
-     - 129.8 um2
+     - +660.7 ps
+     - 897
+     - 131.5 um2
      - 1
+     - 51 s
+     - 161 MB
    * - ``lmf_spm_lane``
-     - +717.9 ps
-     - 7,301
-     - 894.1 um2
+     - +661.1 ps
+     - 7,377
+     - 900.9 um2
      - 4
-
-``lmf_mau_lane`` fails. Its worst path runs from the ``add_q`` input through the one-stage modular
-adder (``lmf_modadd``) to its result register and takes 2,342 ps after the 500 ps input budget. The
-path needs a second adder stage or a registered modulus in the lane, which has not been done.
+     - 45 s
+     - 161 MB
 
 The first run was stopped after the units below, and the other units and the glue of ``lmf_top``
 have not been timed with this flow yet, so no total is given. Each step stayed under 3.1 GB. The
@@ -254,6 +272,13 @@ logic is therefore most of its size, and its full-size step is expected to be th
 Critical paths
 --------------
 
+- ``lmf_mau_lane`` missed by 476.5 ps with the one-stage modular adder. The worst path ran from the
+  ``add_q`` input through the sum and correction of ``lmf_modadd`` to its error register. A copy of
+  the modulus carried beside the multiplier removed the input budget from that path, but the adder
+  still took about 2,380 ps from the copy and the lane missed by 47.1 ps. The lane now uses the
+  two-stage adder, as the NTT butterfly does, and the worst path (1,975 ps) runs from ``add_q`` to
+  the middle registers. The lane takes 11 cycles instead of 10, and ``lmf_mau_top`` still reads
+  ``add_q`` for the row that leaves the multiplier.
 - ``lmf_mmu_top`` missed by 21 ps when the read version of the reference count stage (``op_version``
   in ``lmf_mmu_ctl``) drove the read address of the 24 macros of the reference count RAM directly.
   It is a multiplexer over the handle and bind table decoders, ABC sizes its last gate for the 3.9 fF
