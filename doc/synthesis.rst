@@ -238,6 +238,43 @@ because the black-box options change the order in which the design is read.
      - 212
      - 181 s
 
+The datapath units were run one at a time as unit steps of the flow, each under the machine-wide
+lock, with ``LEAVES`` and ``LEAF_DIR`` set as ``syn/synth_full.sh`` sets them (for example
+``syn/synth_unit.sh build/synth lmf_mau_top:rtl/mau/mau.f``). A unit's wall time and peak memory are
+those of its own Yosys and OpenSTA runs.
+
+.. list-table:: Datapath units, slow corner, 2,500 ps
+   :header-rows: 1
+
+   * - unit
+     - worst setup slack
+     - cells
+     - cell area
+     - macros
+     - leaf instances
+     - wall time
+     - peak memory
+   * - ``lmf_mau_top``
+     - -5,892.5 ps
+     - 6,573,181
+     - 955,071.8 um2
+     - 0
+     - 256
+     - 2,269 s
+     - 7.6 GB
+
+``lmf_mau_top`` fails. The slot fields reach the 256 lanes through one slot multiplexer each, and
+each such bit is one net with 256 leaf pins, which nothing buffers before placement. The worst ``add_q``
+bit puts 1,037 fF on one AO21x1, which takes 6,651 ps, and the lane model needs ``add_q`` 1,470 ps
+before the clock. The report lists 454 pins over the slew limit. A copy register per group of 16
+lanes, as ``CNST`` already has, would hold each of these nets to 16 pins. ``add_q`` can load its
+copies a cycle early from the row one stage further back. The fields that the fired row selects in
+the same cycle would need a lane entry stage of their own. Neither change has been made yet.
+
+The scaling, scratchpad and permutation units waited for the lock behind the MAU and were not run,
+so they have not been timed with this flow. The NTT unit was not started. At 16 lanes its step took
+2,606 s and 2.2 GB, and most of its own logic grows with the lane count.
+
 Before this flow existed, the other control units were synthesized flat at full size from their
 own file lists with the same constraints. ``lmf_mmu_top`` then missed by 21.1 ps.
 
