@@ -145,23 +145,27 @@ last. Slow corner, 2.5 ns, ASAP7, before placement, cells and area without the m
 
 | module | worst setup slack | cells | cell area | measured by |
 | --- | --- | --- | --- | --- |
-| leaf `lmf_modmul_lane` (four operand widths) | +303.8 to +411.0 ps | 15,083 to 15,921 | 2,148.9 to 2,432.9 um2 | `make synth` |
-| leaf `lmf_ntt_bfly` | +751.9 ps | 20,533 | 3,142.1 um2 | `make synth` |
-| leaf `lmf_mau_lane` | -415.7 ps | 16,825 | 2,452.2 um2 | `make synth` |
-| leaf `lmf_scale_lane` | +221.7 ps | 30,714 | 4,243.6 um2 | `make synth` |
-| leaf `lmf_spm_lane` (four `fakeram7_2048x39`) | +717.9 ps | 7,301 | 894.1 um2 | `make synth` |
-| `lmf_host_top` | +1,564.3 ps | 1,007 | 152.2 um2 | `make synth` |
-| `lmf_ctx_top` | +85.8 ps | 88,192 | 12,313.2 um2 | `make synth` |
-| `lmf_cmd_top` | +110.5 ps | 69,228 | 9,732.3 um2 | `make synth` |
-| `lmf_sb_top` | +386.1 ps | 130,041 | 18,265.4 um2 | `make synth` |
-| `lmf_mmu_top`, before the per-context handle table banks | +145.4 ps | 88,984 | 11,531.6 um2 | `make synth` |
-| `lmf_rel_top` | +1,219.6 ps | 34,316 | 4,904.5 um2 | `make synth` |
-| `lmf_key_top` | +353.7 ps | 138,668 | 19,870.8 um2 | `make synth` |
-| `lmf_dma_top`, `lmf_spm_top`, `lmf_scale_top`, `lmf_perm_top`, `lmf_mau_top`, `lmf_ntt_top`, glue of `lmf_top` | not timed yet | | | |
+| leaf `lmf_modmul_lane` (four operand widths) | +303.8 to +411.0 ps | 15,083 to 15,921 | 2,148.9 to 2,432.9 um2 | `make synth` step |
+| leaf `lmf_ntt_bfly` | +749.5 ps | 20,795 | 3,180.1 um2 | `make synth` step |
+| leaf `lmf_mau_lane` (two-stage adder) | +467.5 ps | 17,076 | 2,506.5 um2 | `make synth` step |
+| leaf `lmf_scale_lane` | +221.7 ps | 30,714 | 4,243.6 um2 | `make synth` step |
+| leaf `lmf_spm_lane` (four `fakeram7_2048x39`) | +661.1 ps | 7,377 | 900.9 um2 | `make synth` step |
+| `lmf_host_top` | +1,564.3 ps | 1,007 | 152.2 um2 | `make synth` step |
+| `lmf_ctx_top` | +85.8 ps | 88,192 | 12,313.2 um2 | `make synth` step |
+| `lmf_cmd_top` | +110.5 ps | 69,228 | 9,732.3 um2 | `make synth` step |
+| `lmf_sb_top` | +386.1 ps | 130,041 | 18,265.4 um2 | `make synth` step |
+| `lmf_mmu_top`, before the kill sweep's hold | +85.5 ps | 88,773 | 11,520.6 um2 | `make synth` step |
+| `lmf_rel_top` | +1,219.6 ps | 34,316 | 4,904.5 um2 | `make synth` step |
+| `lmf_key_top` | +353.7 ps | 138,668 | 19,870.8 um2 | `make synth` step |
+| `lmf_dma_top` (91 macros) | +164.1 ps | 192,788 | 28,212.6 um2 | `make synth` step |
+| `lmf_mau_top` (256 lanes as timed black boxes) | -5,892.5 ps | 6,573,181 | 955,071.8 um2 | `make synth` step |
+| `lmf_spm_top`, `lmf_scale_top`, `lmf_perm_top`, `lmf_ntt_top`, glue of `lmf_top` | not timed | | | |
 
-The runs were stopped before the units in the last row, so no total is given. Each step stayed under
-3.1 GB. The first five units were run before the memory manager's handle table changed, and the
-memory manager has not been timed since.
+Each row is one step of the flow (`syn/synth_unit.sh`, as `make synth` runs it), run on its own on
+the tree of that time. A complete `make synth` run has not been made, so no total is given. The
+largest step, `lmf_mau_top`, took 2,269 s and 7.6 GB. The glue of `lmf_top` holds no cells, because
+every connection between units is a wire, but OpenSTA did not finish timing its 436,000 port bits in
+17 minutes.
 
 ## Known issues
 
@@ -180,11 +184,15 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   retry changed no result (a butterfly's middle-stage modulus register, bit 31 of the multiplier's
   `qinv_reg`, a permutation network tag bit) and is counted as live rather than masked. The injector
   never draws the last lanes of the permutation network's `lanes_reg`.
-- `make synth` has not completed. The arithmetic unit's lane (`lmf_mau_lane`) misses 2.5 ns by 415.7 ps
-  on the path from the modulus input through the one-stage modular adder, so the step fails. The DMA
-  step stops because its landing queue (`u_stage.u_store.u_land_queue`, 20,480 bits) is a flop array
-  above the 4,096 bits that may sit outside a macro. The scratchpad, scaling, permutation, arithmetic and NTT units and the glue of `lmf_top` have
-  not been timed with this flow.
+- `make synth` has not run to the end. `lmf_mau_top` misses 2.5 ns by 5,892.5 ps, because each field
+  of the operation slots drives all 256 lanes from one gate (the worst `add_q` bit sees 1,037 fF); a
+  copy register per group of lanes, as the constant operand already has, is the planned fix. The
+  scratchpad, scaling, permutation and NTT units have not been timed at full size (the NTT step took
+  2,606 s at 16 lanes). The glue step cannot finish in OpenSTA with every unit pin as a port, so a
+  full run would end with a failed glue row.
+- The DMA's store landing queue is a RAM of 41 `fakeram7_64x256` macros at full size. At 256 lanes it
+  never holds more than one row, and its single port makes a 4,096-word store take 460 cycles against
+  444 with flops.
 - The BFV multiply takes Q of one prime, with two auxiliary primes whose product must exceed N q0 + 2,
   a limit that the block does not check. Q of two primes is not built.
 - Key switching needs k = alpha and L a multiple of alpha, dnum at most 6, and a conversion table of
