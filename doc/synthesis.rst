@@ -148,10 +148,8 @@ and out of its leaves, and the leaves have lines of their own in the results.
 Results
 -------
 
-The leaves below were measured with the leaf steps of the flow, each run as ``syn/synth_full.sh``
-runs it (``LEAF=1``, every earlier leaf in ``LEAVES``). Cells and area exclude macros, which are
-counted on their own, and include the leaves nested in a leaf. Wall time and peak memory are those
-of the Yosys and OpenSTA runs of the step on a shared machine.
+The leaves below were measured by the first ``make synth`` run. Cells and area exclude macros, which
+are counted on their own, and include the leaves nested in a leaf.
 
 .. list-table:: Leaves, slow corner, 2,500 ps
    :header-rows: 1
@@ -161,71 +159,55 @@ of the Yosys and OpenSTA runs of the step on a shared machine.
      - cells
      - cell area
      - macros
-     - wall time
-     - peak memory
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 1)
      - +317.8 ps
      - 15,083
      - 2,148.9 um2
      - 0
-     - 27 s
-     - 190 MB
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 40)
      - +303.8 ps
      - 15,506
      - 2,289.9 um2
      - 0
-     - 31 s
-     - 191 MB
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 74)
      - +325.8 ps
      - 15,891
      - 2,412.6 um2
      - 0
-     - 30 s
-     - 194 MB
    * - ``lmf_modmul_lane`` (``META_WIDTH`` 80)
      - +411.0 ps
      - 15,921
      - 2,432.9 um2
      - 0
-     - 31 s
-     - 194 MB
    * - ``lmf_ntt_bfly``
-     - +749.5 ps
-     - 20,795
-     - 3,180.1 um2
+     - +751.9 ps
+     - 20,533
+     - 3,142.1 um2
      - 0
-     - 28 s
-     - 173 MB
    * - ``lmf_mau_lane``
-     - +467.5 ps
-     - 17,076
-     - 2,506.5 um2
+     - -415.7 ps
+     - 16,825
+     - 2,452.2 um2
      - 0
-     - 13 s
-     - 164 MB
    * - ``lmf_scale_lane``
      - +221.7 ps
      - 30,714
      - 4,243.6 um2
      - 0
-     - 235 s
-     - 251 MB
    * - ``lmf_spm_slice``
-     - +660.7 ps
-     - 897
-     - 131.5 um2
+     - +718.0 ps
+     - 878
+     - 129.8 um2
      - 1
-     - 51 s
-     - 161 MB
    * - ``lmf_spm_lane``
-     - +661.1 ps
-     - 7,377
-     - 900.9 um2
+     - +717.9 ps
+     - 7,301
+     - 894.1 um2
      - 4
-     - 45 s
-     - 161 MB
+
+``lmf_mau_lane`` fails. Its worst path runs from the ``add_q`` input through the one-stage modular
+adder (``lmf_modadd``) to its result register and takes 2,342 ps after the 500 ps input budget. The
+path needs a second adder stage or a registered modulus in the lane, which has not been done.
 
 The first run was stopped after the first five units below. The memory manager and the data DMA
 were then run again as single unit steps with the leaf list of the ``Makefile``
@@ -298,43 +280,6 @@ it holds no logic, every path between two units is a wire from a registered or o
 to an input, within the 500 ps budgets on each side. The step is bounded by ``STEP_TIMEOUT``
 (5,400 s by default), so a ``make synth`` run still ends, with a failed glue row.
 
-The datapath units were run one at a time as unit steps of the flow, each under the machine-wide
-lock, with ``LEAVES`` and ``LEAF_DIR`` set as ``syn/synth_full.sh`` sets them (for example
-``syn/synth_unit.sh build/synth lmf_mau_top:rtl/mau/mau.f``). A unit's wall time and peak memory are
-those of its own Yosys and OpenSTA runs.
-
-.. list-table:: Datapath units, slow corner, 2,500 ps
-   :header-rows: 1
-
-   * - unit
-     - worst setup slack
-     - cells
-     - cell area
-     - macros
-     - leaf instances
-     - wall time
-     - peak memory
-   * - ``lmf_mau_top``
-     - -5,892.5 ps
-     - 6,573,181
-     - 955,071.8 um2
-     - 0
-     - 256
-     - 2,269 s
-     - 7.6 GB
-
-``lmf_mau_top`` fails. The slot fields reach the 256 lanes through one slot multiplexer each, and
-each such bit is one net with 256 leaf pins, which nothing buffers before placement. The worst ``add_q``
-bit puts 1,037 fF on one AO21x1, which takes 6,651 ps, and the lane model needs ``add_q`` 1,470 ps
-before the clock. The report lists 454 pins over the slew limit. A copy register per group of 16
-lanes, as ``CNST`` already has, would hold each of these nets to 16 pins. ``add_q`` can load its
-copies a cycle early from the row one stage further back. The fields that the fired row selects in
-the same cycle would need a lane entry stage of their own. Neither change has been made yet.
-
-The scaling, scratchpad and permutation units waited for the lock behind the MAU and were not run,
-so they have not been timed with this flow. The NTT unit was not started. At 16 lanes its step took
-2,606 s and 2.2 GB, and most of its own logic grows with the lane count.
-
 Before this flow existed, the other control units were synthesized flat at full size from their
 own file lists with the same constraints. ``lmf_mmu_top`` then missed by 21.1 ps. The data DMA row
 predates its store landing queue.
@@ -370,13 +315,6 @@ logic is therefore most of its size, and its full-size step is expected to be th
 Critical paths
 --------------
 
-- ``lmf_mau_lane`` missed by 476.5 ps with the one-stage modular adder. The worst path ran from the
-  ``add_q`` input through the sum and correction of ``lmf_modadd`` to its error register. A copy of
-  the modulus carried beside the multiplier removed the input budget from that path, but the adder
-  still took about 2,380 ps from the copy and the lane missed by 47.1 ps. The lane now uses the
-  two-stage adder, as the NTT butterfly does, and the worst path (1,975 ps) runs from ``add_q`` to
-  the middle registers. The lane takes 11 cycles instead of 10, and ``lmf_mau_top`` still reads
-  ``add_q`` for the row that leaves the multiplier.
 - ``lmf_mmu_top`` missed by 21 ps when the read version of the reference count stage (``op_version``
   in ``lmf_mmu_ctl``) drove the read address of the 24 macros of the reference count RAM directly.
   It is a multiplexer over the handle and bind table decoders, ABC sizes its last gate for the 3.9 fF

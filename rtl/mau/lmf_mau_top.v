@@ -88,7 +88,7 @@ module lmf_mau_top #(
   localparam WRITER = 3;
   localparam READ_DEPTH = 8;  // covers request to use at one row per cycle
   localparam RESULT_DEPTH = 16;  // covers the lanes and the write request
-  localparam LANE_LATENCY = `LMF_MUL_LATENCY + 2;
+  localparam LANE_LATENCY = `LMF_MUL_LATENCY + 1;
   localparam READ_COUNT_W = $clog2(READ_DEPTH + 1);
   localparam RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
   localparam [RESULT_COUNT_W-1:0] RESULT_ONE = 1;
@@ -516,7 +516,7 @@ module lmf_mau_top #(
   end
 
   // LANES
-  wire [WORD_W-1:0] add_q = slot_q[row_slot_reg[`LMF_MUL_LATENCY-1]*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] add_q = slot_q[row_slot_reg[LANE_LATENCY-2]*WORD_W+:WORD_W];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
