@@ -234,5 +234,5 @@ from an independent review. Where the covering test has not landed or fails, the
      - medium
      - Bottom-up synthesis: each module repeated per lane once, then each unit at full size with
        those modules as black boxes carrying their timing models. The DMA's landing queue moved into
-       macros, and the arithmetic lane's modular adder takes two stages.
+       macros. The arithmetic unit's lane and unit still miss the clock.
      - ``make synth``, unit by unit. The table in the synthesis note gives the units timed so far.

@@ -207,7 +207,16 @@ are counted on their own, and include the leaves nested in a leaf.
 
 ``lmf_mau_lane`` fails. Its worst path runs from the ``add_q`` input through the one-stage modular
 adder (``lmf_modadd``) to its result register and takes 2,342 ps after the 500 ps input budget. The
-path needs a second adder stage or a registered modulus in the lane, which has not been done.
+path needs a second adder stage or a registered modulus in the lane.
+
+We tried both. A registered modulus alone still missed by 47.1 ps. The two-stage adder, with the
+middle modulus checked against its own residue, met the clock with +467.5 ps (17,076 cells,
+2,506.5 um2), and ``lmf_mau_top`` was then run at full size with that lane. It missed by 5,892.5 ps
+(6,573,181 cells over its 256 lanes, 955,071.8 um2, 2,269 s and 7.6 GB), because every field of the
+operation slots drives all 256 lane pins from one gate before placement, and the worst ``add_q`` bit
+sees 1,037 fF. A copy register per group of 16 lanes, as ``CNST`` already has, is the fix we plan.
+The two-stage lane is not in the block. Its eleventh cycle, with the write stream claiming its bank
+first, made a 65,536-word product take 295 cycles against 284 (``mau_target``).
 
 The first run was stopped after the first five units below. The memory manager and the data DMA
 were then run again as single unit steps with the leaf list of the ``Makefile``

@@ -146,8 +146,8 @@ last. Slow corner, 2.5 ns, ASAP7, before placement, cells and area without the m
 | module | worst setup slack | cells | cell area | measured by |
 | --- | --- | --- | --- | --- |
 | leaf `lmf_modmul_lane` (four operand widths) | +303.8 to +411.0 ps | 15,083 to 15,921 | 2,148.9 to 2,432.9 um2 | `make synth` step |
-| leaf `lmf_ntt_bfly` | +749.5 ps | 20,795 | 3,180.1 um2 | `make synth` step |
-| leaf `lmf_mau_lane` (two-stage adder) | +467.5 ps | 17,076 | 2,506.5 um2 | `make synth` step |
+| leaf `lmf_ntt_bfly` | +751.9 ps | 20,533 | 3,142.1 um2 | `make synth` step |
+| leaf `lmf_mau_lane` | -415.7 ps | 16,825 | 2,452.2 um2 | `make synth` step |
 | leaf `lmf_scale_lane` | +221.7 ps | 30,714 | 4,243.6 um2 | `make synth` step |
 | leaf `lmf_spm_lane` (four `fakeram7_2048x39`) | +661.1 ps | 7,377 | 900.9 um2 | `make synth` step |
 | `lmf_host_top` | +1,564.3 ps | 1,007 | 152.2 um2 | `make synth` step |
@@ -158,7 +158,7 @@ last. Slow corner, 2.5 ns, ASAP7, before placement, cells and area without the m
 | `lmf_rel_top` | +1,219.6 ps | 34,316 | 4,904.5 um2 | `make synth` step |
 | `lmf_key_top` | +353.7 ps | 138,668 | 19,870.8 um2 | `make synth` step |
 | `lmf_dma_top` (91 macros) | +164.1 ps | 192,788 | 28,212.6 um2 | `make synth` step |
-| `lmf_mau_top` (256 lanes as timed black boxes) | -5,892.5 ps | 6,573,181 | 955,071.8 um2 | `make synth` step |
+| `lmf_mau_top` (256 lanes as timed black boxes), with a two-stage adder in the lane that is not in the block | -5,892.5 ps | 6,573,181 | 955,071.8 um2 | `make synth` step |
 | `lmf_spm_top`, `lmf_scale_top`, `lmf_perm_top`, `lmf_ntt_top`, glue of `lmf_top` | not timed | | | |
 
 Each row is one step of the flow (`syn/synth_unit.sh`, as `make synth` runs it), run on its own on
@@ -184,7 +184,10 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   retry changed no result (a butterfly's middle-stage modulus register, bit 31 of the multiplier's
   `qinv_reg`, a permutation network tag bit) and is counted as live rather than masked. The injector
   never draws the last lanes of the permutation network's `lanes_reg`.
-- `make synth` has not run to the end. `lmf_mau_top` misses 2.5 ns by 5,892.5 ps, because each field
+- `make synth` has not run to the end. The arithmetic unit's lane misses 2.5 ns by 415.7 ps through
+  its one-stage modular adder. A two-stage adder met the clock (+467.5 ps), but with the write
+  stream's early bank claim a 65,536-word product then took 295 cycles against 284 (`mau_target`),
+  so it was taken out again. With that lane, `lmf_mau_top` missed by 5,892.5 ps, because each field
   of the operation slots drives all 256 lanes from one gate (the worst `add_q` bit sees 1,037 fF); a
   copy register per group of lanes, as the constant operand already has, is the planned fix. The
   scratchpad, scaling, permutation and NTT units have not been timed at full size (the NTT step took
