@@ -297,10 +297,9 @@ holds it to the same 284 cycles. It is a proxy in CI for the 256-lane test and n
      - 4,719 cycles
      - 4,800
 
-The NTT figures were measured at 256 pages, before both target tests moved to 2,048 pages, and have
-not been measured at 2,048. The reworked ``top_target_mul`` has not been run at 256 lanes. Its
-build was started under the machine-wide lock but was stopped before its C++ compile, because the
-machine was too loaded for it to finish in time.
+Both target tests ran at 2,048 pages under ``make top-target``: ``top_target_ntt`` gave the figures
+above, and ``top_target_mul`` 276.87 cycles a product over eight back-to-back products (296 for one
+product alone).
 
 .. list-table:: Proxy figures at 16 lanes (``top_mul_rate``)
    :header-rows: 1
@@ -1262,10 +1261,9 @@ A few figures from these runs:
   13,177 with one (``top_contain_throughput``).
 
 The 256-lane target tests run under ``make top-target`` and are not part of ``make test``, because
-their build takes most of an hour. Verilator took 293 s and 2.3 GB to write 426 MB of C++ for it.
-At 256 pages ``top_target_ntt`` passed (4,692 cycles cold and 4,719 prefetched against 4,800), and
-the single-product form of ``top_target_mul`` gave the model's product in 296 cycles against 284.
-Neither has been run since both moved to 2,048 pages.
+their build is long. At 2,048 pages the build took 1,148 s on six cores shared with other jobs, and
+the two runs 147 s and 130 s. ``top_target_ntt`` passed (4,692 cycles cold and 4,719 prefetched
+against 4,800), and ``top_target_mul`` passed with 276.87 cycles a product against 284.
 
 The tests ``top_contain_release_busy``, ``top_contain_twiddle_uncorr`` and
 ``top_contain_twiddle_uncorr_twice`` came later and were not part of that run. They were run on
