@@ -944,11 +944,13 @@ between the fault clear and context 1's record, and that no fault followed.
 Status
 ------
 
-The table gives every 16-lane top-level test with its shared build, the cycle count of its last
-script and its result in one run of ``bash .ci/run`` on a clean clone of the merged tree (eight cores,
+The table gives 16-lane top-level tests with their shared build, the cycle count of the last script
+and the result in a run of ``bash .ci/run`` on a clean clone of an earlier tree (eight cores,
 ``JOBS=8``, with other builds on the host). ``top_regs``, ``top_reset`` and ``top_first_read`` also
-run in Icarus, which simulates the 16-lane block at about 40 cycles a second.
-The tests that fail are those of ``dv/known_failing.txt``.
+run in Icarus, which simulates the 16-lane block at about 40 cycles a second. The tests added since
+(``top_bfv_mul_*``, ``top_rand_init_*``) are not in the table, and cycle counts of tests changed
+since may differ. In the two-core run of the present tree (see CI time below) all 157 test runs
+passed, and ``dv/known_failing.txt`` was empty.
 
 .. list-table::
    :header-rows: 1
@@ -2097,8 +2099,8 @@ We ran ``.ci/run`` on a clean clone of this tree on two cores, with an empty ``H
    git clone <repository> clone && cd clone
    taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) bash .ci/run
 
-The other six cores of the host were busy with other builds during the run, at a load average
-near 30. ``.ci/run`` prints the wall time and the CPU time (user and system) of each step.
+The other six cores of the host were idle for most of the run. ``.ci/run`` prints the wall time and
+the CPU time (user and system) of each step.
 
 .. list-table::
    :header-rows: 1
@@ -2107,21 +2109,23 @@ near 30. ``.ci/run`` prints the wall time and the CPU time (user and system) of 
      - wall
      - CPU
    * - ``make lint``
-     - 227 s
-     - 411 s
-   * - ``make test``, 147 runs
-     - 2,240 s
-     - 4,325 s
+     - 189 s
+     - 344 s
+   * - ``make test``, 157 runs
+     - 1,870 s
+     - 3,732 s
    * - ``make elab``
-     - 268 s
-     - 527 s
+     - 160 s
+     - 318 s
    * - ``make mutants``
-     - 451 s
-     - 876 s
+     - 305 s
+     - 589 s
 
-The whole run took 3,189 s (53 minutes) and ended with ``146 passed, 0 failed``. This is inside
-the 60 minutes that CI has on two cores, but above the 50 minutes we aim at, and every test added
-from here on adds half its CPU time to the run.
+The whole run took 2,526 s (42 minutes) and ended with ``160 passed, 0 failed``. An earlier tree
+with 147 test runs took 3,189 s (53 minutes) with the other six cores at a load average near 30, so
+the load beside the pinned cores counts for much of the difference. Both are inside the 60 minutes
+that CI has on two cores, and every test added from here on adds half its CPU time to the run.
+The breakdown below is from that earlier run.
 
 The steps keep both cores busy, so the run lasts about half its CPU time. In ``make test`` that
 time went to the following parts, each a single-threaded job on one core, from the build and run

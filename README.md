@@ -135,8 +135,7 @@ the requirements.
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
 | mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
 | protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots | 519,614, 835,128, 1,320,813 and 730,824 states, no error | no error | `make model` |
-| CI, `bash .ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`), an earlier tree with 121 test runs | lint 227 s, test 1,657 s, elab 315 s, mutants 591 s: 47 minutes | 60 minutes, ten minutes aimed at | `.ci/run` |
-| CI, `bash .ci/run` on eight cores (`JOBS=8`) with other builds beside it, this tree | lint 235 s, test 728 s (4,823 CPU s), elab 291 s, mutants 358 s: 27 minutes, `146 passed, 0 failed` | ten minutes (aim) | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone pinned to two cores (`taskset -c 0,1`, `JOBS=2`), this tree | lint 189 s, test 1,870 s (157 runs, 3,732 CPU s), elab 160 s, mutants 305 s: 42 minutes, `160 passed, 0 failed` | 60 minutes, ten minutes aimed at | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
 the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
@@ -224,6 +223,10 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   fixed seeds) cover reset, the registers and the mixed stream only.
 - The eight pointer copies of the DMA landing queue's macros are not compared with each other, so an
   upset in one copy can return a stale row for the lanes of its macros.
+- `.ci/run` takes 42 minutes on two cores against the ten minutes that the requirements aim at. Most
+  of it is the 16-lane top-level simulations and the two harness builds.
+- The memory manager's kill sweep waits while more than two versions queue for release. Under a
+  steady stream of other contexts' releases it could wait for long, and no test measures that.
 - `make coverage`, `make formal` and `make pnr` do not exist yet.
 - The NTT is tested at 65,536 points only at 256 lanes, and the NTT-based product against the
   schoolbook product only up to 16,384 points.
