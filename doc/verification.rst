@@ -1158,7 +1158,7 @@ passed, and ``dv/known_failing.txt`` was empty.
    * - ``top_mul_rate``
      - 16 x 2,048
      - 15,206
-     - known failing in Verilator
+     - pass in Verilator (known failing in the earlier run)
    * - ``top_pack_1024``
      - 16 x 2,048
      - 109,648
@@ -1234,7 +1234,7 @@ passed, and ``dv/known_failing.txt`` was empty.
    * - ``top_upset_campaign_1``
      - 16 x 2,048
      - 214,236
-     - known failing in Verilator
+     - pass in Verilator (known failing in the earlier run)
    * - ``top_upset_campaign_2``
      - 16 x 2,048
      - 213,444
@@ -1246,7 +1246,7 @@ passed, and ``dv/known_failing.txt`` was empty.
    * - ``top_upset_campaign_4``
      - 16 x 2,048
      - 218,447
-     - known failing in Verilator
+     - pass in Verilator (known failing in the earlier run)
 
 A few figures from these runs:
 
