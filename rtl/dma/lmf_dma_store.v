@@ -101,6 +101,8 @@ module lmf_dma_store #(
   wire                               land_take;
   wire [                  ROW_W-1:0] land_row;
   wire [           LAND_COUNT_W-1:0] land_count;
+  wire                               stage_last;
+  wire                               stage_open;
   wire                               stage_free;
   wire [                        3:0] committed;
   wire [            BEAT_LANE_W-1:0] beat_lanes;
@@ -120,8 +122,10 @@ module lmf_dma_store #(
   assign req_fire = req_valid_reg && spm_rd_req_ready;
   assign stage_write = (stage_left_reg != 5'd0);
   assign stage_advance = stage_write && wr_ready;
-  assign land_take = land_valid && (!stage_write || (stage_advance && stage_left_reg == BEAT_ONE));
-  assign stage_free = !land_take && (!stage_write || (stage_advance && stage_left_reg == BEAT_ONE));
+  assign stage_last = stage_advance && stage_left_reg == BEAT_ONE;
+  assign stage_open = !stage_write || stage_last;
+  assign land_take = land_valid && stage_open;
+  assign stage_free = !land_take && stage_open;
   assign committed = {1'b0, flight_reg} + {{(4 - LAND_COUNT_W) {1'b0}}, land_count};
   assign ask = cur_valid_reg && !stopped && (asked_reg != ROWS) && !req_valid_reg
       && (committed < LAND_LIMIT);
@@ -155,7 +159,7 @@ module lmf_dma_store #(
 
       if (land_take) stage_left_reg <= ROW_BEATS_COUNT;
       else if (stage_advance) stage_left_reg <= stage_left_reg - BEAT_ONE;
-      if (stage_advance && stage_left_reg == BEAT_ONE) staged_reg <= staged_reg + ROW_ONE;
+      if (stage_last) staged_reg <= staged_reg + ROW_ONE;
 
       if (stage_advance && beat_bad_poison) poison_reg <= 1'b1;
       if (stage_advance && beat_bad_residue) mismatch_reg <= 1'b1;
