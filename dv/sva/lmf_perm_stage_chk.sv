@@ -30,6 +30,11 @@ module lmf_perm_stage_chk (
   a_three_groups :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_arrive && op_coef && arrive_group == 2'd3));
 
+  // Nothing of a stopped operation is left for the next one to select.
+  a_stop_clears_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_stop |=> held_reg == 3'b000 && count_0 == 3'd0 && count_1 == 3'd0 && count_2 == 3'd0);
+
   a_select_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) select |-> credit_ok && op_coef);
 

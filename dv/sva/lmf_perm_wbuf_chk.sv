@@ -32,6 +32,13 @@ module lmf_perm_wbuf_chk #(
       spm_req_valid
   ));
 
+  // A stop ends only when the next operation is accepted, and by then every row of the stopped
+  // operation has left the buffer and returned its credit.
+  a_empty_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      op_stop
+  ) |-> !head_valid && free_reg == DEPTH);
+
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) head_valid && head_ready && !spm_req_valid);
 

@@ -343,7 +343,8 @@ module lmf_perm_gen #(
     end else begin
       if (issue) req_valid_reg <= 1'b1;
       else if (spm_req_ready) req_valid_reg <= 1'b0;
-      if (issue && need_alloc) group_reg <= alloc_group;
+      if (op_start || op_stop) group_reg <= 2'b00;
+      else if (issue && need_alloc) group_reg <= alloc_group;
     end
   end
 

@@ -95,8 +95,11 @@ module lmf_perm_stage #(
       && credit_ok;
   assign select_end = select && (select_bank_reg == 2'b11);
 
+  // A stop ends when the next operation is accepted, some cycles before its op_start, so the
+  // groups of a stopped operation are cleared for as long as the stop lasts. Rows still arriving
+  // for it are not counted.
   always @(posedge clk) begin
-    if (!rst_n || op_start) begin
+    if (!rst_n || op_start || op_stop) begin
       held_reg <= {GROUPS{1'b0}};
       for (group = 0; group < GROUPS; group = group + 1) count_reg[group] <= 3'd0;
       alloc_group_reg  <= 2'b00;
@@ -166,7 +169,7 @@ module lmf_perm_stage #(
       wire [LANE_W-1:0] source = staged[{select_group_reg, slot}][lane*LANE_W+:LANE_W];
 
       always @(posedge clk) begin
-        if (acc_clear) begin
+        if (acc_clear || op_stop) begin
           x_reg <= {IDX_W{1'b0}};
           y_reg <= {Y_W{1'b0}};
         end else if (acc_step && ((LANE_INDEX & acc_bit) != {LANE_LOG{1'b0}})) begin

@@ -299,6 +299,46 @@ def faults(script, rng, n, brief=False):
     script.add(COUNT, DST_BASE, script.pages(n), 1)
 
 
+def stops(script, rng, brief=False):
+    """AUTO_COEF of one context stopped at points across its run, then another context's."""
+    q = script.q
+    lanes = script.lanes
+    stopped_n, next_n = 4096, 1024
+    stopped_src, next_src, next_dst = SRC_BASE, 256, 1536
+    source = random_limb(rng, stopped_n, q)
+    script.load([source] * 4, stopped_src)
+    limb = random_limb(rng, next_n, q)
+    script.load([limb], next_src)
+    result = expected(AUTO_COEF, limb, 0x45F, q)
+    rows = stopped_n // lanes
+
+    def next_operation():
+        script.add(FILL, next_dst, script.pages(next_n), 1)
+        script.add(CLEARCOUNT, next_dst, script.pages(next_n), 1)
+        tag = script.issue(AUTO_COEF, next_n, 0, 0x45F, src=next_src, dst=next_dst, ctx=4)
+        script.add(WAIT, tag, CLEAN)
+        script.check([result], next_dst)
+        script.add(COUNT, next_dst, script.pages(next_n), 1)
+
+    # kill of context 9 at points from before its first read to near its end
+    delays = [0, 40, rows // 2, rows + 20] if brief else list(range(0, rows + 40, 24)) + [3, 7]
+    for delay in delays:
+        script.add(KILL, 9, delay, 0)
+        tag = script.issue(AUTO_COEF, stopped_n, 0, 0x5A3, src=stopped_src, ctx=9)
+        script.add(WAIT, tag, ABORTED)
+        next_operation()
+
+    # failed translation of a later limb, answered while an earlier one streams
+    blocks = 2 * script.pages(stopped_n) // 8
+    points = [blocks + 3, 2 * blocks + 1] if brief else \
+        [blocks, blocks + 5, 2 * blocks, 2 * blocks + 7, 3 * blocks, 3 * blocks + 9]
+    for point in points:
+        script.add(FAULT, FAULT_XLT, point, 0, 0, 0)
+        tag = script.issue(AUTO_COEF, stopped_n, 3, 0x1C7, src=stopped_src, ctx=9)
+        script.add(WAIT, tag, UNCORR)
+        next_operation()
+
+
 def exponent_limb(rng, n, q, index, value):
     """Random residues with the exponent word placed at index."""
     limb = random_limb(rng, n, q)
@@ -406,6 +446,7 @@ def build_narrow(outdir, lanes=16):
     full = Script(outdir, "script", lanes, q)
     functional(full, rng, [1024, 2048, 4096], True, [8192, 16384, 32768, 65536])
     faults(full, rng, 2048)
+    stops(full, random.Random(6))
     indirect(full, random.Random(4), [1024, 2048, 4096])
     timing(full, rng, 4096)
     full.write()
@@ -414,6 +455,7 @@ def build_narrow(outdir, lanes=16):
     short = Script(outdir, "short", lanes, q)
     functional(short, rng, [1024], False, [], brief=True)
     faults(short, rng, 1024, brief=True)
+    stops(short, random.Random(7), brief=True)
     indirect(short, random.Random(5), [1024], brief=True)
     short.write()
 
