@@ -1118,7 +1118,7 @@ Module               Latency (cycles, in to out)                Default
 ``lmf_modadd``       ``STAGES``                                 1 (``STAGES`` may be 1 or 2)
 ``lmf_modsub``       ``STAGES``                                 1 (``STAGES`` may be 1 or 2)
 ``lmf_bfly_r2``      ``INPUT_STAGES`` + 2 x ``ADD_STAGES`` + 9  11 (14 in the NTT unit, see below)
-``lmf_bfly_r4``      2 x (2 x ``ADD_STAGES`` + 9)               22 (26 with ``ADD_STAGES`` = 2)
+``lmf_bfly_r4``      1 + 2 x (2 x ``ADD_STAGES`` + 9)           27 (23 with ``ADD_STAGES`` = 1)
 ===================  =========================================  =====================================
 
 Each latency is a localparam of its module (``MUL_LATENCY`` in the lane, ``LATENCY`` in the

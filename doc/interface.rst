@@ -17,7 +17,10 @@ Ports
 -----
 
 ``lmf_top`` has one clock and one synchronous active-low reset. All ports are synchronous to ``clk``. The
-reset value is the value driven while ``rst_n`` is low and in the first cycle after it.
+reset column gives the value driven from the first clock edge at which ``rst_n`` is low until reset
+ends, and the valid and ready outputs take it as soon as ``rst_n`` falls. In the first cycle after
+reset the AXI4-Lite slave's ``awready``, ``wready`` and ``arready`` are high, and no valid output is
+high.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +153,9 @@ reset value is the value driven while ``rst_n`` is low and in the first cycle af
      - 0
      - level, high while an enabled interrupt bit is set
 
-Every other output is zero during reset.
+The address, ID, length, size, burst, cache and protection fields of the two masters, and their
+``wdata``, ``wstrb`` and ``wlast``, are undefined while the valid of their channel is low, in reset
+too.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +387,11 @@ The source index s is one of the ``LMF_SRC_*`` codes.
    * - 12
      - reliability unit
      - watchdog expiries
+
+A host abort is logged with source 0 and counted by no counter. A descriptor outside a job or a
+JOB_BEGIN inside one is logged and counted as source 1, like a bad JOB_BEGIN, and a source handle
+with no version (``LMF_FAULT_UNMAPPED``) as source 4, like a binding mismatch. ``ERRLOG_INFO`` of
+these entries is undefined.
 
 Context registers
 ~~~~~~~~~~~~~~~~~
@@ -747,8 +757,6 @@ For ``LOAD``, ``STORE``, ``FREE`` and ``FENCE`` the expander replaces ``OP`` wit
 ``ADDR`` and ``STRIDE`` must be multiples of 64. The opcodes and the arithmetic of each micro-operation,
 including key loads, are given in the micro-operation section.
 
-(see the micro-operation section)
-
 Procedure commands
 ~~~~~~~~~~~~~~~~~~
 
@@ -915,8 +923,10 @@ A job is the descriptors from a JOB_BEGIN to its JOB_END. A context runs one job
 3. After admission the parameter block is fetched. The watchdog starts at admission.
 4. The job's descriptors then flow to the expander until its JOB_END.
 5. When JOB_END retires, the context's handles are unmapped, its pages and reservation return to the
-   free pool, and the completion record is written. The job is complete when the record's write response
-   has arrived. Only then can the context's next JOB_BEGIN join the admission queue.
+   free pool, and the completion record is written. The 256 handles are unmapped one per cycle first,
+   so the record's write address is presented 267 cycles after the retire on an idle data master. The
+   job is complete when the record's write response has arrived. Only then can the context's next
+   JOB_BEGIN join the admission queue.
 
 On an idle block whose data memory answers every read in 20 cycles, the first read burst of a job's
 first LOAD is issued at most 300 cycles after its doorbell. This holds for the first doorbell after a
@@ -934,7 +944,11 @@ A rejected job writes its completion record at once with status QUOTA and fault 
 ``LMF_FAULT_QUOTA``, and raises its ``DONE`` interrupt bit. The context then drops the job's descriptors
 up to and including its JOB_END (state SKIP) without checking them and is IDLE again. It does not need a
 fault clear. A job that declared less than it uses is not rejected but faults with ``LMF_FAULT_QUOTA``
-when an allocation cannot fit with nothing of the context in flight.
+when the oldest unretired micro-operation of the context is a writer whose pages do not fit what is
+left of the context's reservation. A writer that does not fit while an older micro-operation of its
+context is unretired (a STORE held up by other contexts' STOREs, for example) waits for it and never
+causes the fault. A job that declared its peak as the JOB_BEGIN section defines it therefore never
+faults with ``LMF_FAULT_QUOTA``.
 
 Watchdog
 ~~~~~~~~
@@ -950,7 +964,9 @@ The completion ring is ``2^CPL_SIZE`` slots of 64 bytes at ``CPL_BASE``. The blo
 slot ``CPL_INDEX`` only while the slot after it is not ``CPL_HEAD``, so one slot stays empty and a full
 ring holds ``2^CPL_SIZE - 1`` records. When the ring is full the record waits until software advances
 ``CPL_HEAD``. ``CPL_INDEX`` advances, and the phase bit flips each time it wraps to zero, when the
-record's write response arrives with OKAY. The interrupt status bit is set one cycle later.
+record's write response arrives with OKAY. The new ``CPL_INDEX`` and the interrupt status bit are
+both seen from the sixth cycle after the cycle of that response's handshake, and ``irq`` one cycle
+later.
 
 Software may read a record once ``CPL_INDEX`` has passed it, or poll the phase bit in word 0, which is 1
 on the first pass through the ring after a ``CPL_SIZE`` write and flips on each pass.
@@ -996,6 +1012,16 @@ Each JOB_BEGIN taken gives exactly one record with status OK, QUOTA or FAULT, an
 without a job gives one record with status FAULT. A fault record carries the job number and counts of
 the last JOB_BEGIN taken. Records of one context are written in order.
 
+A QUOTA record counts the JOB_BEGIN alone, so word 2 is 1, word 3 is the ring index after the
+JOB_BEGIN and word 4 is zero.
+
+A fault record counts the descriptors that the context took for the job until the kill reached it,
+and word 3 is the ring index after the last of them. They include the descriptor that faulted, and
+can include later ones, because the context goes on taking descriptors while the fault is reported
+and a micro-operation can fail long after its descriptor was taken. A descriptor that the context
+refuses itself (a JOB_BEGIN inside a job, or another descriptor outside one) is not taken, so word 3
+is then its own index.
+
 An error response on a record write is not retried. ``CPL_INDEX`` does not advance, and the context faults
 with ``LMF_FAULT_RING_BUS``, unless the failed record was itself a fault record, in which case the context
 goes to FAULTED with its ``FAULT`` interrupt bit set.
@@ -1012,11 +1038,14 @@ change one cycle later.
 Halt and idle
 -------------
 
-A halt bit stops its context at the next descriptor. While it is set the context starts no descriptor
-fetch, passes no descriptor to the expander, takes no JOB_BEGIN and starts no parameter fetch. A fetch
-already in flight completes and its descriptors are kept. A job in the admission queue keeps its place
-and can be admitted, but its parameter fetch waits. Records that become due are still written, and work
-already passed to the expander runs to its end.
+A halt bit stops its context at the next descriptor. From the cycle after ``s_axil_bvalid`` rises for
+the ``HALT`` write, and while the bit is set, the context starts no descriptor fetch, passes no
+descriptor to the expander, takes no JOB_BEGIN and starts no parameter fetch. A descriptor fetch
+started before that cycle is still issued, and on an idle data master its read address is presented
+up to 4 cycles after ``s_axil_bvalid`` rises. A fetch in flight completes and its descriptors are
+kept. A job in the admission queue keeps its place and can be admitted, but its parameter fetch
+waits. Records that become due are still written, and work already passed to the expander runs to
+its end.
 
 ``CTX_STATUS.HALTED`` is 1 while the halt bit is set and the context has no fetch in flight, no ring
 request waiting, no command in the expander, no micro-operation in the scoreboard, no JOB_BEGIN being
@@ -1045,6 +1074,11 @@ abort. It stops only that context. The others keep running.
 The fault record, its interrupt and the acceptance of ``FAULT_CLEAR`` are held until step 4, even if the
 pages were freed earlier. From the record on, no write of the dead job reaches host memory. Software
 rings the doorbell for new work only after the clear.
+
+Every host word that the dead job's STOREs wrote before its record holds either its old contents or
+the job's right result. The exception is a word that the data DMA finds uncorrectable in its row
+buffer. That word is sent as zero and the STORE is reissued, so it can read zero if the job dies
+before the reissue has written it again.
 
 A write of 1 to ``ABORT`` runs the same sequence with ``LMF_FAULT_ABORT``. It is accepted in states IDLE
 to END and SKIP, also with no job, and ignored in KILL and FAULTED. Each accepted abort gives exactly one
@@ -1162,6 +1196,173 @@ Requests that meet
      - performed in either order
    * - ``TW_INVAL`` during a table fill
      - the fill completes and its slot is then invalid
+
+Micro-operations
+----------------
+
+A micro-operation works on limbs of its own context, named by handles. Every operand is a run of
+``CNT + 1`` consecutive handles unless the table says one handle, and limb k of a run is its first
+handle plus k. Limb k of the result goes to ``DST + k``. Arithmetic is modulo the prime q of
+``PIDX``, element-wise results are formed word by word, and every word written is below q. A
+multiplication gives a b 2^-32 mod q, so a factor in Montgomery form (x 2^32 mod q) gives the plain
+product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - name
+     - operands
+     - result, for limb k of the run
+   * - 0x00
+     - ``NOP``
+     - none
+     - none
+   * - 0x01
+     - ``FENCE``
+     - none
+     - none, younger micro-operations of the context wait until every older one has retired
+   * - 0x02
+     - ``FREE``
+     - ``DST``
+     - the handles are unmapped when it retires
+   * - 0x03
+     - ``JOB_END``
+     - none
+     - ends the job (see Jobs), from a JOB_END descriptor only
+   * - 0x10
+     - ``ADD``
+     - ``SRC0``, ``SRC1``
+     - src0 + src1
+   * - 0x11
+     - ``SUB``
+     - ``SRC0``, ``SRC1``
+     - src0 - src1
+   * - 0x12
+     - ``NEG``
+     - ``SRC0``
+     - -src0
+   * - 0x13
+     - ``MUL``
+     - ``SRC0``, ``SRC1``
+     - src0 src1 2^-32
+   * - 0x14
+     - ``SMUL``
+     - ``SRC0``, ``CNST``
+     - src0 ``CNST`` 2^-32
+   * - 0x15
+     - ``MAC``
+     - ``SRC0``, ``SRC1``, ``SRC2``
+     - src2 + src0 src1 2^-32
+   * - 0x16
+     - ``BCONV``
+     - ``SRC0`` one handle of prime ``IMM[3:0]``, ``SRC2`` one handle, ``CNST``, ``DST`` one handle
+     - src2 + s ``CNST`` 2^-32, where s is the word of ``SRC0`` taken as an integer below its own
+       prime
+   * - 0x17
+     - ``COPY``
+     - ``SRC0``
+     - src0
+   * - 0x18
+     - ``SADD``
+     - ``SRC0``, ``CNST`` below q
+     - src0 + ``CNST``
+   * - 0x19
+     - ``MAC_BROADCAST``
+     - ``SRC0`` one handle, ``SRC1``, ``SRC2``, ``IMM``
+     - src2 + w src1 2^-32, w one word of ``SRC0`` (see Broadcast multiply-accumulate)
+   * - 0x20
+     - ``NTT_FWD``
+     - ``SRC0``
+     - the forward transform, evaluation form (see NTT unit)
+   * - 0x21
+     - ``NTT_INV``
+     - ``SRC0``
+     - the inverse transform with the scaling by N^-1, coefficient form (see NTT unit)
+   * - 0x30
+     - ``AUTO_EVAL``
+     - ``SRC0``, ``IMM`` = k
+     - src0(X^k) in evaluation form, so word j takes the word of src0 whose point is the k-th power
+       of the point of word j
+   * - 0x31
+     - ``AUTO_COEF``
+     - ``SRC0``, ``IMM`` = k
+     - src0(X^k) in coefficient form, so coefficient i moves to i k mod N and is negated when
+       i k mod 2N is N or above
+   * - 0x32
+     - ``MONO``
+     - ``SRC0``, ``IMM`` = e
+     - X^e src0 mod (X^N + 1)
+   * - 0x33
+     - ``MONO_SUB``
+     - ``SRC0``, ``IMM`` = e
+     - X^e src0 - src0
+   * - 0x34
+     - ``EXTRACT``
+     - ``SRC0`` one handle, ``IMM`` = j, ``DST`` one handle
+     - X^j src0(X^-1) mod (X^N + 1), so word t is src0[j - t] for t <= j and -src0[N + j - t] for
+       t > j, with j below N
+   * - 0x35
+     - ``MONO_INDIRECT``
+     - ``SRC0``, ``SRC1`` one handle, ``IMM``
+     - X^e src0, e read from ``SRC1`` (see Indirect monomial multiplication)
+   * - 0x36
+     - ``MONO_SUB_INDIRECT``
+     - ``SRC0``, ``SRC1`` one handle, ``IMM``
+     - X^e src0 - src0, e as for ``MONO_INDIRECT``
+   * - 0x40
+     - ``DECOMP``
+     - ``SRC0`` one handle, ``IMM`` the gadget word, ``DST`` a run of l digit limbs
+     - digit k of src0, as below
+   * - 0x41
+     - ``RDIV``
+     - ``SRC0``, ``IMM`` = m
+     - floor((src0 m + floor(q/2)) / q) mod q, which is src0 m / q rounded to the nearest integer
+   * - 0x42
+     - ``QREM``
+     - ``SRC0`` one handle, ``IMM`` = m, ``DST`` a run of 2 (``CNT`` 1)
+     - floor(src0 m / q) mod q in ``DST``, and src0 m mod q in ``DST + 1``
+   * - 0x50
+     - ``LOAD``
+     - ``ADDR``, ``STRIDE``
+     - the N words at ``ADDR + k * STRIDE`` on the data master
+   * - 0x51
+     - ``STORE``
+     - ``SRC0``, ``ADDR``, ``STRIDE``
+     - none, limb k is written to the N words at ``ADDR + k * STRIDE``
+   * - 0x60
+     - ``KEY_LOAD``
+     - ``ADDR``, ``STRIDE``
+     - the N words at ``ADDR + k * STRIDE`` on the key master
+
+``BCONV`` and ``EXTRACT`` ignore ``CNT``.
+
+- The exponents k, e and j are taken modulo 2N (the low log2 N + 1 bits of ``IMM``). X^N is -1, so
+  an exponent of N or above also negates.
+- ``DECOMP`` takes the base log b from ``IMM[4:0]`` and the level count l from ``IMM[12:8]``, with
+  B = 2^b and l = ``CNT + 1``. Each word x is first rounded to v = floor((x B^l + floor(q/2)) / q)
+  mod B^l. Its digits d_0 (the most significant) to d_(l-1) lie in [-B/2, B/2) and satisfy
+  d_0 B^(l-1) + ... + d_(l-1) = v modulo B^l, so the carry out of d_0 is dropped. ``DST + k``
+  receives d_k mod q.
+- Host limbs are N little-endian 32-bit words, word i at byte 4i of the limb. Loaded words must be
+  below q. They are not checked.
+- ``NTT_FWD`` and ``NTT_INV`` take their table address and ``NTT_INV`` its ``CNST`` from the
+  expander (see Expansion).
+
+A unit refuses an operand set that it cannot run. The micro-operation then completes as
+uncorrectable and the context faults with ``LMF_FAULT_UNCORR``. This happens for ``AUTO_EVAL`` and
+``AUTO_COEF`` with an even k, for ``DECOMP`` with b of 0 or above 21, with b l above 31 or with l
+other than ``CNT + 1``, and for ``QREM`` with ``CNT`` other than 1.
+
+Order
+~~~~~
+
+The micro-operations of a context are dispatched in program order and ordered by their handles. A
+source waits until the older writer of its handle has retired clean, and a writer waits for the older
+writers of its handle. Every source is bound to its version before a younger writer of its handle is
+dispatched, so a destination may name any of the operation's own sources, in place or overlapping.
+``JOB_END`` and the micro-operations behind a ``FENCE`` wait for every older micro-operation of the
+context. Micro-operations that share no handle complete in any order.
 
 NTT unit
 --------
@@ -1593,19 +1794,21 @@ Every micro-operation, from a sequence or a direct command, is completed the sam
 - ``NTT_FWD`` and ``NTT_INV`` take ``ADDR`` from the forward or inverse twiddle table address of their
   prime. ``NTT_INV`` takes ``CNST`` = N^-1 in Montgomery form, and ``NTT_FWD`` takes zero.
 - Fields that the opcode does not use are dispatched as zero: handles that it neither reads nor
-  writes, ``CNT`` of ``NOP``, ``FENCE`` and ``JOB_END``, ``IMM`` except for ``BCONV``, the
-  permutation opcodes, ``DECOMP``, ``RDIV`` and ``QREM``, ``CNST`` except for ``SMUL``, ``SADD``,
-  ``BCONV`` and ``NTT_INV``, ``ADDR`` except for ``LOAD``, ``STORE``, ``KEY_LOAD`` and the
-  transforms, ``STRIDE`` except for ``LOAD``, ``STORE`` and ``KEY_LOAD``, and ``LOGN``, ``PIDX``
-  and the prime constants of the four control opcodes.
+  writes, ``CNT`` of ``NOP``, ``FENCE`` and ``JOB_END``, ``IMM`` except for ``BCONV``,
+  ``MAC_BROADCAST``, the permutation opcodes, ``DECOMP``, ``RDIV`` and ``QREM``, ``CNST`` except
+  for ``SMUL``, ``SADD``, ``BCONV`` and ``NTT_INV``, ``ADDR`` except for ``LOAD``, ``STORE``,
+  ``KEY_LOAD`` and the transforms, ``STRIDE`` except for ``LOAD``, ``STORE`` and ``KEY_LOAD``, and
+  ``LOGN``, ``PIDX`` and the prime constants of the four control opcodes.
 
 The expander keeps one sequencer per context and picks one operation per cycle, round robin among the
 contexts that hold a command and, for a micro-operation, have window credit. An operation takes
 7 cycles from its pick to its dispatch at the earliest, and its context can be picked again in the
 cycle after the dispatch. A context has at most one operation between pick and dispatch, so the credit
 it showed at the pick still holds when the scoreboard takes the micro-operation. One context alone
-therefore dispatches one micro-operation every 8 cycles, and 8 busy contexts can fill every cycle.
-Reading the header of a procedure command costs one such pass before its first entry.
+therefore dispatches one micro-operation of a sequence every 8 cycles, and 8 busy contexts can fill
+every cycle. Reading the header of a procedure command costs one such pass before its first entry.
+A context passes its next descriptor to the expander only once its previous command has left it, so
+a direct command takes 12 cycles from one descriptor of a context to the next.
 
 A host access to a store line takes the store's port in its cycle, and the pick waits one cycle.
 
