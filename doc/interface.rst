@@ -1299,7 +1299,7 @@ product.
      - X^e src0 - src0
    * - 0x34
      - ``EXTRACT``
-     - ``SRC0`` one handle, ``IMM`` = j, ``DST`` one handle
+     - ``SRC0`` one handle, ``IMM`` = j, ``DST`` one handle (``CNT`` 0)
      - X^j src0(X^-1) mod (X^N + 1), so word t is src0[j - t] for t <= j and -src0[N + j - t] for
        t > j, with j below N
    * - 0x35
@@ -1335,7 +1335,7 @@ product.
      - ``ADDR``, ``STRIDE``
      - the N words at ``ADDR + k * STRIDE`` on the key master
 
-``BCONV`` and ``EXTRACT`` ignore ``CNT``.
+``BCONV`` ignores ``CNT``.
 
 - The exponents k, e and j are taken modulo 2N (the low log2 N + 1 bits of ``IMM``). X^N is -1, so
   an exponent of N or above also negates.
@@ -1345,14 +1345,15 @@ product.
   d_0 B^(l-1) + ... + d_(l-1) = v modulo B^l, so the carry out of d_0 is dropped. ``DST + k``
   receives d_k mod q.
 - Host limbs are N little-endian 32-bit words, word i at byte 4i of the limb. Loaded words must be
-  below q. They are not checked.
+  below q, and the load does not check them.
 - ``NTT_FWD`` and ``NTT_INV`` take their table address and ``NTT_INV`` its ``CNST`` from the
   expander (see Expansion).
 
 A unit refuses an operand set that it cannot run. The micro-operation then completes as
 uncorrectable and the context faults with ``LMF_FAULT_UNCORR``. This happens for ``AUTO_EVAL`` and
-``AUTO_COEF`` with an even k, for ``DECOMP`` with b of 0 or above 21, with b l above 31 or with l
-other than ``CNT + 1``, and for ``QREM`` with ``CNT`` other than 1.
+``AUTO_COEF`` with an even k, for ``EXTRACT`` with ``CNT`` other than 0, for ``DECOMP`` with b of 0
+or above 21, with b l above 31 or with l other than ``CNT + 1``, and for ``QREM`` with ``CNT`` other
+than 1.
 
 Order
 ~~~~~
