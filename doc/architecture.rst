@@ -1768,8 +1768,8 @@ The buffers are one ``lmf_ram_1r1w`` of 576 beats (36 chunks of 16 beats) by 624
 words of 39 bits. At full size it maps to 50 ``fakeregfile_128x64`` macros.
 
 - The write port is shared by arriving read beats and store staging. Read beats go first, so
-  ``rready`` and ``bready`` are high from the first cycle after reset and a beat is written on the
-  cycle after it is accepted. Staging waits instead, and scratchpad rows that return meanwhile are
+  ``rready`` is high from the first cycle after reset, ``bready`` from the second, and a beat is
+  written on the cycle after it is accepted. Staging waits instead, and scratchpad rows that return meanwhile are
   held in a landing queue (see below).
 - The read port is shared by the drain and the write data channel, which take turns when both ask.
 - Single errors are corrected on the way out and not counted. A double error in a load stops
@@ -2032,7 +2032,7 @@ or fewer, as in the data DMA. In each cycle one ID can be given out, in this ord
 A table fill therefore never waits behind the rest of a key limb. It waits only for the next ID to
 come free, which under full key traffic is one burst time (16 cycles).
 
-Read data is always accepted (``rready`` is high from the first cycle after reset). A beat is
+Read data is always accepted (``rready`` is high from the second cycle after reset). A beat is
 looked up in the ID table as it arrives and written one cycle later, key beats into the key store
 and twiddle beats into their slot.
 

@@ -101,12 +101,8 @@ The key switching tests check the model's result on the integers in three ways:
 - c0 + c1 s minus d s' must stay below N 6 sigma (sum of alpha D_j) / P + k (1 + ``|s|_1``). For
   ``CMULT`` and ``ROTATE`` we add N times this bound to the slot error bound.
 
-Arithmetic that the interface specification does not yet give is taken from the opcode comments of
-the shared definitions and may change with it: ``EXTRACT`` writes the mask of sample ``IMM`` of
-``SRC0`` (word ``j`` is ``a[IMM - j]`` for ``j <= IMM`` and ``-a[N + IMM - j]`` otherwise),
-``AUTO_EVAL`` and ``AUTO_COEF`` map ``X`` to ``X^IMM``, ``MONO`` multiplies by ``X^IMM`` with
-``IMM`` below ``2N``, ``RDIV`` returns ``floor((x IMM + floor(q/2)) / q)`` and ``QREM`` the quotient
-and remainder of ``x IMM`` by ``q``.
+The arithmetic of each micro-operation is given in the Micro-operations section of the interface
+specification.
 
 Testbench
 ---------
