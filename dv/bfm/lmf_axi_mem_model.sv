@@ -97,6 +97,9 @@ module lmf_axi_mem_model #(
   int wr_err_countdown = 0;
   logic [1:0] rd_err_resp = RESP_SLVERR;
   logic [1:0] wr_err_resp = RESP_SLVERR;
+  logic [63:0] hold_lo[ERROR_RANGES];
+  logic [63:0] hold_hi[ERROR_RANGES];
+  int hold_cycles[ERROR_RANGES];
 
   // READ TABLE
   bit rd_valid[MAX_READS];
@@ -160,6 +163,7 @@ module lmf_axi_mem_model #(
     if (rng_state == 0) rng_state = 1;
     if (lat_max < lat_min) lat_max = lat_min;
     for (int s = 0; s < ERROR_RANGES; s++) clear_range_error(s);
+    for (int s = 0; s < ERROR_RANGES; s++) clear_hold(s);
     for (int i = 0; i < MEM_BEATS; i++) mem[i] = '0;
   end
 
@@ -263,7 +267,8 @@ module lmf_axi_mem_model #(
     rd_len[slot] = s_axi_arlen;
     rd_size[slot] = s_axi_arsize;
     rd_beat[slot] = 0;
-    rd_due[slot] = cycle + latency();
+    rd_due[slot] = cycle +
+        held_latency(64'(s_axi_araddr), last_address(64'(s_axi_araddr), s_axi_arlen, s_axi_arsize));
     rd_ticket[slot] = rd_issued[s_axi_arid];
     rd_order[slot] = rd_sequence;
     rd_resp[slot] = injected_resp(1, 64'(s_axi_araddr),
@@ -597,6 +602,28 @@ module lmf_axi_mem_model #(
     rd_err_countdown = 0;
     wr_err_countdown = 0;
   endtask
+
+  // A read burst that touches [lo, hi] of a held range gets that range's latency in place of
+  // the random one. The random draw is still made, so other bursts see the same sequence.
+  task automatic hold_range(input int slot, input logic [63:0] lo, input logic [63:0] hi,
+                            input int cycles);
+    hold_lo[slot]     = lo;
+    hold_hi[slot]     = hi;
+    hold_cycles[slot] = cycles;
+  endtask
+
+  task automatic clear_hold(input int slot);
+    hold_cycles[slot] = -1;
+  endtask
+
+  function automatic int held_latency(input logic [63:0] first, input logic [63:0] last);
+    int cycles;
+    cycles = latency();
+    for (int s = 0; s < ERROR_RANGES; s++) begin
+      if (hold_cycles[s] >= 0 && first <= hold_hi[s] && hold_lo[s] <= last) cycles = hold_cycles[s];
+    end
+    return cycles;
+  endfunction
 
   function automatic bit idle();
     idle = rd_count == 0 && wr_outstanding == 0;

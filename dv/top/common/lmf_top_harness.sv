@@ -801,6 +801,45 @@ module lmf_top_harness #(
     end
   endtask
 
+  // Retire rate of one context over a window before and after a mark, interpolated as in
+  // retire_rate, so that the other contexts' work in the window does not count.
+  function automatic real context_retires_until(input int ctx, input longint when);
+    int     count;
+    longint previous;
+    count    = 0;
+    previous = -1;
+    for (int k = 0; k < retire_count; k++) begin
+      if (int'(retire_ctx_log[k]) != ctx) continue;
+      if (retire_log[k] > when)
+        return count == 0 ? 0.0 :
+            real'(count - 1) + real'(when - previous) / real'(retire_log[k] - previous);
+      count++;
+      previous = retire_log[k];
+    end
+    return count == 0 ? 0.0 : real'(count - 1);
+  endfunction
+
+  task automatic context_rate(input string name, input int ctx, input longint at, input int window,
+                              input int limit);
+    real earlier;
+    real later;
+    real drop;
+    while (cycle < at + window + 1) @(posedge clk);
+    earlier = context_retires_until(ctx, at - 1) - context_retires_until(ctx, at - 1 - window);
+    later   = context_retires_until(ctx, at + window - 1) - context_retires_until(ctx, at - 1);
+    $display("retire %s: context %0d, %.2f retires in the %0d cycles before cycle %0d, %.2f after",
+             name, ctx, earlier, window, at, later);
+    if (retire_count == RETIRE_LOG) report("retire log full");
+    else if (earlier <= 0) report($sformatf("no retires of context %0d before cycle %0d", ctx, at));
+    else begin
+      drop = 100.0 * (earlier - later) / earlier;
+      $display("figure %s = %.2f percent drop (limit %0d)", name, drop, limit);
+      if (drop > real'(limit))
+        report($sformatf("%s: retire rate of context %0d drops by %.2f percent, limit %0d", name,
+                         ctx, drop, limit));
+    end
+  endtask
+
   // BIND WAITS
   // Each run of cycles in which the scoreboard's bind request waits for the memory manager is
   // logged by its first cycle and length. A run still open counts up to the current cycle.
@@ -1513,6 +1552,13 @@ module lmf_top_harness #(
         void'($sscanf(text, "%s %s", command, word));
         if (word == "key") key_mem.clear_errors();
         else data_mem.clear_errors();
+      end else if (command == "hold") begin
+        void'($sscanf(text, "%s %d %h %h %d", command, a, b, c, d));
+        data_mem.hold_range(int'(a), 64'(b), 64'(c), int'(d));
+      end else if (command == "context_rate") begin
+        void'($sscanf(text, "%s %s %d %d %d %d", command, name, a, b, c, d));
+        if (figure[b] < 0) report($sformatf("%s lacks its mark", name));
+        else context_rate(name, int'(a), figure[b], int'(c), int'(d));
       end else if (command == "residue") begin
         void'($sscanf(text, "%s %s %d %h %h %d", command, word, a, b, c, d));
         inject_unit    = word == "mau" ? UNIT_MAU : UNIT_NTT;
