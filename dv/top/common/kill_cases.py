@@ -201,7 +201,8 @@ def queue_head_case(outdir, holder_abort, seed):
 
         # The record waits for the held bursts, whose beats come at most two limbs' worth of
         # cycles after the hold, and then comes within the kill bound.
-        bench.line(f"figure holder_record_after_read 5 0 {held_cycles + 2 * limb // 64 + KILL_BOUND}")
+        record_limit = held_cycles + 2 * limb // 64 + KILL_BOUND
+        bench.line(f"figure holder_record_after_read 5 0 {record_limit}")
         bench.read(holder_ctx.reg("CTX_STATUS"), status(FAULTED, FAULT_ABORT), 0xFF07)
     else:
         bench.read(holder_ctx.reg("CPL_INDEX"), 0x10000)
@@ -420,7 +421,8 @@ def watchdog_drain_case(outdir, budget, held_cycles, rounds, seed):
     bench.compare([(timed_out + limb, limb)])
 
     # KILLED CONTEXT
-    killed_ctx.wait_record(killed_ctx.fault_record(FAULT_ABORT, killed_job), timeout=held_cycles + 10000)
+    killed_ctx.wait_record(killed_ctx.fault_record(FAULT_ABORT, killed_job),
+                           timeout=held_cycles + 10000)
     bench.line("drain_check")
     bench.read(b.ERRLOG_STATUS, 2, 0x8000003F)
     bench.save()
