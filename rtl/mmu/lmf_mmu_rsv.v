@@ -99,19 +99,27 @@ module lmf_mmu_rsv #(
   // Ready is computed one cycle ahead from the held request. The unreserved count trails the peaks
   // by two cycles, and only an admission lowers it, so a request is looked at only once the last
   // admission has reached the count. The answer then still holds when ready is seen.
+  // The request of a closing context is answered at once with nothing reserved, whatever the free
+  // pages, because its kill acknowledge waits for the answer and the pages it waits for may belong
+  // to a context whose own kill is queued behind it.
   localparam SETTLE_W = 2;
   reg                 adm_ready_reg;
+  reg                 adm_void_reg;  // the answer reserves nothing
   reg  [SETTLE_W-1:0] adm_recent_reg;
-  wire                adm_take = adm_req_valid && adm_ready_reg;
+  wire                adm_answer = adm_req_valid && adm_ready_reg;
+  wire                adm_take = adm_answer && !adm_void_reg;
+  wire                adm_closing = closing[adm_req_ctx];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       adm_ready_reg  <= 1'b0;
+      adm_void_reg   <= 1'b0;
       adm_recent_reg <= {SETTLE_W{1'b0}};
     end else begin
-      adm_recent_reg <= {adm_recent_reg[SETTLE_W-2:0], adm_take};
-      adm_ready_reg <= adm_req_valid && !adm_ready_reg && !adm_take && (adm_recent_reg == {SETTLE_W{1'b0}}) &&
-          init_done && !fatal && ({1'b0, adm_req_pages} <= unreserved_reg);
+      adm_recent_reg <= {adm_recent_reg[SETTLE_W-2:0], adm_answer};
+      adm_ready_reg <= adm_req_valid && !adm_ready_reg && !adm_answer && (adm_recent_reg == {SETTLE_W{1'b0}}) &&
+          init_done && (adm_closing || (!fatal && ({1'b0, adm_req_pages} <= unreserved_reg)));
+      adm_void_reg <= adm_closing;
     end
   end
 

@@ -1338,6 +1338,98 @@ module tb_mmu;
     end
   end
 
+  // KILLED ADMISSION HEAD
+  // Context B asks for more pages than A leaves free, and B is then killed. B's request must be
+  // answered within KILL_ANSWER_LIMIT cycles of the kill and reserve nothing, so that B's kill can
+  // end while A still holds its pages. The whole pool is admitted to a third context at the end.
+  localparam KILL_ANSWER_LIMIT = 8;
+  localparam HANDSHAKE_LIMIT = 3000;
+  localparam HOLDER_PAGES = PAGES - 8;
+  localparam WAITER_PAGES = 32;
+  integer waiter_answered = 0;
+
+  task probe_admit(input integer ctx, input integer pages, input integer limit, output integer taken);
+    integer waited;
+    begin
+      adm_req_valid_r <= 1'b1;
+      adm_req_ctx_r <= ctx[`LMF_CTX_W-1:0];
+      adm_req_pages_r <= pages[11:0];
+      waited = 0;
+      @(posedge clk);
+      while (!adm_req_ready && (waited < limit)) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      taken = adm_req_ready;
+      if (taken) adm_req_valid_r <= 1'b0;
+    end
+  endtask
+
+  task probe_release(input integer ctx);
+    integer waited;
+    begin
+      jrel_valid_r <= 1'b1;
+      jrel_ctx_r <= ctx[`LMF_CTX_W-1:0];
+      @(posedge clk);
+      while (!jrel_ready) @(posedge clk);
+      jrel_valid_r <= 1'b0;
+      waited = 0;
+      while (!jrel_done && (waited < HANDSHAKE_LIMIT)) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      if (!jrel_done) fail("job release not done");
+    end
+  endtask
+
+  task probe_killed_head;
+    integer taken;
+    integer waited;
+    begin
+      probe_admit(cx_id[0], HOLDER_PAGES, 50, taken);
+      if (!taken) fail("holder not admitted to a free pool");
+
+      // the waiter must not fit
+      probe_admit(cx_id[1], WAITER_PAGES, 300, taken);
+      if (taken) fail("admission beyond the free pool");
+
+      // kill of the waiter
+      kill_valid_r <= 1'b1;
+      kill_ctx_r <= cx_id[1][`LMF_CTX_W-1:0];
+      waited = 0;
+      @(posedge clk);
+      while (!adm_req_ready && (waited < KILL_ANSWER_LIMIT)) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      if (adm_req_ready) begin
+        adm_req_valid_r <= 1'b0;
+        waiter_answered = 1;
+      end else begin
+        fail("request of a killed context not answered");
+      end
+
+      if (waiter_answered) begin
+        // The context manager returns an answer that came after the kill.
+        probe_release(cx_id[1]);
+        waited = 0;
+        while (!kill_ack && (waited < HANDSHAKE_LIMIT)) begin
+          @(posedge clk);
+          waited = waited + 1;
+        end
+        if (!kill_ack) fail("kill of the waiter not acknowledged");
+        kill_valid_r <= 1'b0;
+        @(posedge clk);
+
+        probe_release(cx_id[0]);
+        probe_admit(cx_id[3], PAGES, 50, taken);
+        if (!taken) fail("pool not whole after the killed waiter");
+        else probe_release(cx_id[3]);
+      end
+      if (fatal) fail("fatal raised by the killed waiter");
+    end
+  endtask
+
   // FINISH
   initial begin
     wait (cycle == RUN_CYCLES);
@@ -1371,11 +1463,12 @@ module tb_mmu;
     if (probe_info !== {`LMF_MMU_TBL_LATEST, 16'd0, cx_id[PROBE_CX][`LMF_CTX_W-1:0], PROBE_HANDLE[`LMF_HANDLE_W-1:0]})
       fail("fault detail does not name the latest word of the handle");
     if (fatal) fail("fatal raised by a source bind");
+    probe_killed_head;
     $display("tb_mmu: binds %0d (refused %0d, %0d of them on a prime index), retires %0d (discarded %0d), kills %0d (quota %0d), releases %0d",
              n_bind, n_bind_err, n_bind_param, n_ret, n_discard, n_kill, n_quota_kill, n_jrel);
     $display("tb_mmu: translations %0d, allocations %0d, repeats %0d, reissues %0d, bad requests %0d",
              n_xlt, n_alloc, n_repeat, n_reissue, n_bad_xlt);
-    $display("tb_mmu: settled refusals %0d", n_final);
+    $display("tb_mmu: settled refusals %0d, killed waiter answered %0d", n_final, waiter_answered);
     $display("tb_mmu: not fit %0d, fit later %0d, FREE behind a reader %0d, quiet checks %0d, lookups %0d, longest kill %0d",
              n_not_fit, n_fit_after, n_free_behind, n_quiet, n_own, kill_max);
     if ((n_bind_err == 0) || (n_bind_param == 0) || (n_bind_param == n_bind_err) || (n_kill < 3) || (n_jrel < 5) || (n_not_fit == 0) || (n_fit_after == 0) ||
