@@ -121,9 +121,11 @@ module lmf_rel_top (
     end
   endfunction
 
+  // A twiddle fault ends an NTT operation but belongs to the streamer that filled the slot.
   function [SRC_W-1:0] sb_source;
     input [SB_CAUSE_W-1:0] cause;
     input [`LMF_UNIT_W-1:0] unit;
+    input [FAULT_W-1:0] code;
     begin
       case (cause)
         `LMF_REL_SB_BIND: sb_source = `LMF_SRC_MMU;
@@ -137,6 +139,7 @@ module lmf_rel_top (
             `LMF_UNIT_KEY:   sb_source = `LMF_SRC_KEY;
             default:         sb_source = `LMF_SRC_SB;
           endcase
+          if (code == `LMF_FAULT_TWIDDLE) sb_source = `LMF_SRC_KEY;
         end
         default:          sb_source = `LMF_SRC_SB;
       endcase
@@ -214,6 +217,7 @@ module lmf_rel_top (
   wire                   ctx_abort = (ctx_code_reg == `LMF_FAULT_ABORT);
   wire [ SB_CAUSE_W-1:0] sb_cause = sb_info_reg[SB_CAUSE_LSB+:SB_CAUSE_W];
   wire [`LMF_UNIT_W-1:0] sb_unit = sb_info_reg[SB_UNIT_LSB+:`LMF_UNIT_W];
+  wire [      SRC_W-1:0] sb_log_source = sb_source(sb_cause, sb_unit, sb_code_reg);
 
   // WATCHDOGS
   wire [       CTXS-1:0] wdog_expired;
@@ -325,7 +329,7 @@ module lmf_rel_top (
     entry(`LMF_SRC_REL, wdog_log_ctx, `LMF_FAULT_WATCHDOG, 1'b0, {INFO_W{1'b0}}, wdog_log_time),
     entry(`LMF_SRC_SPM, scrub_flt_ctx, `LMF_FAULT_UNCORR, 1'b0, scrub_info, scrub_flt_time),
     entry(`LMF_SRC_MMU, mmu_ctx_reg, mmu_code_reg, 1'b0, mmu_info_reg, stage_time_reg),
-    entry(sb_source(sb_cause, sb_unit), sb_ctx_reg, sb_code_reg, 1'b0, sb_info_reg, stage_time_reg),
+    entry(sb_log_source, sb_ctx_reg, sb_code_reg, 1'b0, sb_info_reg, stage_time_reg),
     entry(`LMF_SRC_CMD, cmd_ctx_reg, cmd_code_reg, 1'b0, cmd_info_reg, stage_time_reg),
     entry(ctx_source, ctx_ctx_reg, ctx_code_reg, 1'b0, ctx_info_reg, stage_time_reg)
   };
@@ -379,7 +383,8 @@ module lmf_rel_top (
   assign dma_buserr = cpl_valid_reg[`LMF_REL_CPL_DMA] &&
       (cpl_status_reg[`LMF_REL_CPL_DMA*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
   assign ntt_twiddle = cpl_valid_reg[`LMF_REL_CPL_NTT] &&
-      (cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_TWIDDLE);
+      ((cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_TWIDDLE) ||
+      (cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR));
   assign key_buserr = cpl_valid_reg[`LMF_REL_CPL_KEY] &&
       (cpl_status_reg[`LMF_REL_CPL_KEY*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
 

@@ -466,7 +466,8 @@ module tb_rel;
     end
   endtask
 
-  function automatic [3:0] sb_source(input [31:0] info);
+  // Twiddle faults are the streamer's, whichever unit completes them.
+  function automatic [3:0] sb_source(input [31:0] info, input [7:0] code);
     begin
       case (info[21:20])
         2'd1: sb_source = `LMF_SRC_MMU;
@@ -480,6 +481,7 @@ module tb_rel;
             4'd6: sb_source = `LMF_SRC_KEY;
             default: sb_source = `LMF_SRC_SB;
           endcase
+          if (code == `LMF_FAULT_TWIDDLE) sb_source = `LMF_SRC_KEY;
         end
         default: sb_source = `LMF_SRC_SB;
       endcase
@@ -651,7 +653,7 @@ module tb_rel;
         count_event(`LMF_SRC_CMD);
       end
       if (sb_flt_valid) begin
-        log_event(sb_source(sb_flt_info), sb_flt_ctx, sb_flt_code, 1'b0, sb_flt_info, now_m, 1'b1,
+        log_event(sb_source(sb_flt_info, sb_flt_code), sb_flt_ctx, sb_flt_code, 1'b0, sb_flt_info, now_m, 1'b1,
                   x);
         if (sb_flt_info[21:20] == 2'd2) count_event(`LMF_SRC_SB);
         if (sb_flt_info[21:20] == 2'd1) count_event(`LMF_SRC_MMU);
@@ -721,7 +723,8 @@ module tb_rel;
               count_event(`LMF_SRC_KEY);
             P_NTT: begin
               if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_NTT);
-              if (cpl_status_units[i*3+:3] == `LMF_ST_TWIDDLE) count_event(`LMF_SRC_KEY);
+              if ((cpl_status_units[i*3+:3] == `LMF_ST_TWIDDLE) || (cpl_status_units[i*3+:3] == `LMF_ST_BUSERR))
+                count_event(`LMF_SRC_KEY);
             end
             default: if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_MAU + i);
           endcase
@@ -1117,6 +1120,38 @@ module tb_rel;
     read_counters();
     drain_log(drained);
     if (drained != 9) fail($sformatf("source phase logged %0d entries, expected 9", drained));
+
+    // twiddle faults: a fill answered with an error ends the NTT operations of contexts 2 and 3,
+    // and a twiddle word of context 4 is uncorrectable again on the reissue
+    clear_dead();
+    reset_counters();
+    post_cpl(P_NTT, `LMF_ST_BUSERR);
+    tick(1);
+    post_cpl(P_NTT, `LMF_ST_BUSERR);
+    post_fault(S_SB, 4'd2, `LMF_FAULT_TWIDDLE, sb_info(2'd0, `LMF_OP_NTT_FWD, `LMF_ST_BUSERR, 5'd7));
+    tick(1);
+    post_fault(S_SB, 4'd3, `LMF_FAULT_TWIDDLE, sb_info(2'd0, `LMF_OP_NTT_FWD, `LMF_ST_BUSERR, 5'd8));
+    tick(1);
+    post_cpl(P_NTT, `LMF_ST_TWIDDLE);
+    tick(1);
+    post_fault(S_SB, 4'd4, `LMF_FAULT_TWIDDLE, sb_info(2'd0, `LMF_OP_NTT_INV, `LMF_ST_TWIDDLE, 5'd9));
+    tick(1);
+    wait_idle(2000);
+    reg_read(A_COUNT + 4 * `LMF_SRC_KEY, word);
+    if (word != 32'd3) fail($sformatf("streamer counter holds %0d after three twiddle events", word));
+    reg_read(A_COUNT + 4 * `LMF_SRC_NTT, word);
+    if (word != 32'd0) fail($sformatf("NTT counter holds %0d after twiddle events only", word));
+    for (k = 2; k < 5; k = k + 1) begin
+      reg_read(A_ENTRY, word);
+      if ((word[31] != 1'b1) || (word[3:0] != `LMF_SRC_KEY) || (word[11:8] != k) || (word[23:16] != `LMF_FAULT_TWIDDLE))
+        fail($sformatf("twiddle fault of context %0d logged as 0x%08x", k, word));
+      reg_write(A_POP, 32'd1);
+    end
+    reg_read(A_STATUS, word);
+    if (word[5:0] != 6'd0) fail($sformatf("%0d entries left after the twiddle faults", word[5:0]));
+    read_counters();
+    clear_dead();
+    reset_counters();
 
     // counter saturation, from a value deposited near the top
     @(negedge clk);
