@@ -3139,8 +3139,8 @@ An entry holds the source, context, fault code, fatal flag, info and time stamp.
      - ``LMF_SRC_CMD``
      - ``LMF_SRC_CMD``
    * - ``sb_flt``, cause completion (``flt_info[21:20]`` = 0)
-     - unit of the opcode in ``flt_info[15:12]`` (MAU, NTT, permutation, scaling, DMA, key), else
-       ``LMF_SRC_SB``
+     - ``LMF_SRC_KEY`` for ``LMF_FAULT_TWIDDLE``, otherwise the unit of the opcode in
+       ``flt_info[15:12]`` (MAU, NTT, permutation, scaling, DMA, key), else ``LMF_SRC_SB``
      - none, completions are counted from the taps
    * - ``sb_flt``, cause binding (1)
      - ``LMF_SRC_MMU``
@@ -3191,14 +3191,15 @@ Besides the reports in the table above, the counters take these events:
 - ``LMF_SRC_MAU`` to ``LMF_SRC_SCALE``, every completion of that unit with ``ST_RESIDUE``;
 - ``LMF_SRC_DMA``, every DMA completion with ``ST_BUSERR``;
 - ``LMF_SRC_KEY``, every key streamer completion with ``ST_BUSERR`` or ``ST_RESIDUE``, and every NTT
-  completion with ``ST_TWIDDLE``.
+  completion with ``ST_TWIDDLE`` or ``ST_BUSERR``.
 
 We count residue failures from the completions rather than from the scoreboard. Its ``evt_retry``
 pulse does not say which unit failed, and its fault report covers only the second failure, so neither
 ``evt_retry`` nor ``evt_retire_clean`` is used. A twiddle word found uncorrectable by the NTT unit
 comes back as ``ST_TWIDDLE`` on the NTT port and counts as a streamer buffer word, like an
-uncorrectable key word. A write-port check failure of the DMA
-has no counter.
+uncorrectable key word. An error response on a twiddle fill comes back as ``ST_BUSERR`` on the NTT
+port, once for every operation bound to the fill, and counts as a streamer error response. A
+write-port check failure of the DMA has no counter.
 
 An event reported in cycle t is added at the end of cycle t+2, so a read sampled in cycle t+3
 includes it. A counter write in cycle w sets the counter to the events reported in cycle w-2, which

@@ -743,7 +743,8 @@ Job control
    * - ``adm_req_valid``, ``adm_req_ready``
      - ctx to mmu, mmu to ctx
      - 1
-     - the admission queue head asks for its peak; ``ready`` means it was reserved
+     - the admission queue head asks for its peak; ``ready`` means it was reserved, or, for a
+       context being killed, that nothing was reserved and the request is over
    * - ``adm_req_ctx``, ``adm_req_pages``
      - ctx to mmu
      - ``CTX_W``, 12
