@@ -544,20 +544,26 @@ module tb_ctx;
   end
 
   // MEMORY MANAGER MODEL
+  // The request of a context being killed is answered at once and reserves nothing.
   integer free_pages = POOL_PAGES;
   integer reserved[0:CTXS-1];
   integer rel_pending = -1;
   integer rel_due = 0;
   integer grant_pct = 50;
+  integer void_answers = 0;
 
   always @(negedge clk) begin
-    adm_req_ready = adm_req_valid && (adm_req_pages <= free_pages) && (($urandom % 100) < grant_pct);
+    adm_req_ready = adm_req_valid && ((kill_valid && (kill_ctx == adm_req_ctx)) ||
+        ((adm_req_pages <= free_pages) && (($urandom % 100) < grant_pct)));
     jrel_ready = (rel_pending < 0) && (($urandom % 100) < 70);
     jrel_done = (rel_pending >= 0) && (rel_due <= cycle);
   end
 
   always @(posedge clk) begin
-    if (rst_n && adm_req_valid && adm_req_ready) begin
+    if (rst_n && adm_req_valid && adm_req_ready && kill_valid && (kill_ctx == adm_req_ctx)) begin
+      void_answers = void_answers + 1;
+      if (prm_q_rd[adm_req_ctx] != prm_q_wr[adm_req_ctx]) prm_q_rd[adm_req_ctx] = prm_q_rd[adm_req_ctx] + 1;
+    end else if (rst_n && adm_req_valid && adm_req_ready) begin
       if (!spm_init_done) fail2("admission before init done", adm_req_ctx, 1, 0);
       free_pages = free_pages - adm_req_pages;
       reserved[adm_req_ctx] = reserved[adm_req_ctx] + adm_req_pages;
@@ -1036,6 +1042,27 @@ module tb_ctx;
     wait_records(1, 10000);
     if (free_pages != POOL_PAGES) fail2("pages after abort", 1, free_pages, POOL_PAGES);
 
+    // ABORT OF THE QUEUE HEAD WAITING FOR PAGES
+    // Context 1 holds 90 of the 100 pages and context 5 waits at the head for 20. The abort of
+    // context 5 must give its record within 5,000 cycles while context 1 still holds its pages.
+    hold_jend[1] = 1;
+    base_grants = grants;
+    submit_job(1, 4, 12'd90, RUNS, 12, 1);
+    wait_grants(base_grants + 1, 5000);
+    submit_job(5, 3, 12'd20, NOT_ADMITTED, 12, 1);
+    expect_record(5, ST_FAULT, F_ABORT, {8'd5, 24'd0} | (jobs[5] - 1), 1,
+                  (tail[5] - 4 + RING_SIZE) % RING_SIZE, 12'd20, CYC_ZERO, 1);
+    repeat (300) @(negedge clk);
+    expect_state(5, 3'd1);
+    ctx_write(5, R_ABORT, 1);
+    wait_records(5, 5000);
+    if (grants != base_grants + 1) fail2("killed head admitted", 5, grants, base_grants + 1);
+    if (reserved[1] != 90) fail2("holder's pages before the record of the killed head", 1, reserved[1], 90);
+    clear_fault(5);
+    hold_jend[1] = 0;
+    wait_records(1, 5000);
+    if (free_pages != POOL_PAGES) fail2("pages after the killed head", 5, free_pages, POOL_PAGES);
+
     // PARAMETER AND ADDRESS FAULTS
     submit_job(4, 3, 12'd5, FAULTS_EARLY, 9, 1);
     expect_record(4, ST_FAULT, F_PARAM, {8'd4, 24'd0} | (jobs[4] - 1), 1,
@@ -1187,7 +1214,8 @@ module tb_ctx;
     wait_records(2, 10000);
     if (free_pages != POOL_PAGES) fail2("pages after reset", 0, free_pages, POOL_PAGES);
 
-    if (errors == 0) $display("PASS ctx (%0d admissions, %0d kills, %0d fetch faults)", grants, kills, faults_seen);
+    if (void_answers == 0) fail2("no admission answered for a killed context", 0, 0, 1);
+    if (errors == 0) $display("PASS ctx (%0d admissions, %0d answered for a kill, %0d kills, %0d fetch faults)", grants, void_answers, kills, faults_seen);
     else $display("FAIL ctx %0d errors", errors);
     $finish;
   end
