@@ -255,9 +255,13 @@ Checker
   Register responses are always OKAY and answer a request each.
 - Every burst is INCR with 64-byte beats, ``axlen`` at most 15, ``axcache`` 3, ``axprot`` 0, a
   64-byte aligned address and no 4 KB crossing. Write strobes are all ones.
-- Data master IDs are 0 to 35 and key master IDs 0 to 31. An ID names one burst in flight, from its
-  address to its last read beat or write response, across both channels of the data master. At most
-  32 data and 4 ring bursts and 32 key bursts are in flight.
+- Data master IDs are 0 to 35 and key master IDs 0 to 31. A burst is in flight from its address to
+  its last read beat or its write response, and one ID can hold several, as a chunk that reaches a
+  4 KB boundary does. Reads and writes are counted apart. At most 32 data bursts (IDs 0 to 31),
+  4 ring bursts (IDs 32 to 35) and 32 key bursts are in flight.
+- The bursts of one ID complete in issue order. ``RLAST`` comes on beat ``ARLEN + 1`` of the oldest
+  read open on the ID, and a write response answers the oldest write open on its ID, whose last data
+  beat must have gone.
 - ``WLAST`` is on beat ``AWLEN + 1`` of each write burst, in address order, also when data leads the
   address.
 - Read data and write responses are taken in the cycle they are offered.
@@ -670,6 +674,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        and a LOAD outside the read window: each faults with ``LMF_FAULT_ADDR`` and issues no burst
        to the range; fault record, ``CTX_STATUS``, ``IRQ_STATUS``, error log entry and detail,
        ``FAULT_COUNT``, fault clear; then a STORE at the top of the window
+     - Verilator
+   * - ``top_burst_4k_cross``
+     - 16, 256
+     - five jobs, each a LOAD from, a STORE to and a KEY_LOAD from an address 64 k bytes past a 4 KB
+       boundary (k = 1, 5, 8, 12 and 15), every limb stored again and checked against the model.
+       The chunk at the boundary goes out as two bursts on one ID, which the top checker follows
+       burst by burst. Random latency and backpressure on both masters.
      - Verilator
    * - ``top_abort``
      - 16, 256

@@ -314,80 +314,137 @@ module lmf_top_chk #(
   else $error("key master ID above %0d", KEY_ID_LAST);
 
   // OUTSTANDING BURSTS
-  // An ID names one burst in flight on either channel, from its address to its last read beat or
-  // its write response.
-  logic [IDS-1:0] data_rd_open;
-  logic [IDS-1:0] data_wr_open;
-  logic [IDS-1:0] key_rd_open;
+  // Each ID keeps its bursts in issue order, from the address to the last read beat or the write
+  // response. A chunk that reaches a 4 KB boundary is sent as two bursts on one ID, so an ID can
+  // hold several bursts, and reads and writes count separately.
+  int data_rd_lengths[IDS][$];  // AxLEN of each open read
+  int data_wr_bursts[IDS][$];  // address order of each open write
+  int key_rd_lengths[IDS][$];
+  int data_rd_beat[IDS];
+  int key_rd_beat[IDS];
   int aw_lengths[$];
   int w_lengths[$];
   int w_beat;
+  int aw_taken;
+  int w_closed;
 
-  function automatic int ones(input logic [IDS-1:0] bits, input int first, input int last);
+  function automatic int bursts(input int first, input int last, input bit data, input bit key);
     int count;
     count = 0;
-    for (int id = first; id <= last; id++) count += int'(bits[id]);
+    for (int id = first; id <= last; id++) begin
+      if (data) count += data_rd_lengths[id].size() + data_wr_bursts[id].size();
+      if (key) count += key_rd_lengths[id].size();
+    end
     return count;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      data_rd_open = '0;
-      data_wr_open = '0;
-      key_rd_open  = '0;
+      for (int id = 0; id < IDS; id++) begin
+        data_rd_lengths[id].delete();
+        data_wr_bursts[id].delete();
+        key_rd_lengths[id].delete();
+        data_rd_beat[id] = 0;
+        key_rd_beat[id]  = 0;
+      end
       aw_lengths.delete();
       w_lengths.delete();
-      w_beat = 0;
+      w_beat   = 0;
+      aw_taken = 0;
+      w_closed = 0;
     end else begin
+      // read beats in burst order
       if (m_axi_data_rvalid && m_axi_data_rready) begin
         a_data_rid_open :
-        assert (data_rd_open[m_axi_data_rid])
+        assert (data_rd_lengths[m_axi_data_rid].size() > 0)
         else $error("data read beat for ID %0d with no read open", m_axi_data_rid);
-        if (m_axi_data_rlast) data_rd_open[m_axi_data_rid] = 1'b0;
-      end
-      if (m_axi_data_bvalid && m_axi_data_bready) begin
-        a_data_bid_open :
-        assert (data_wr_open[m_axi_data_bid])
-        else $error("write response for ID %0d with no write open", m_axi_data_bid);
-        data_wr_open[m_axi_data_bid] = 1'b0;
+        if (data_rd_lengths[m_axi_data_rid].size() > 0) begin
+          a_data_rlast_order :
+          assert (m_axi_data_rlast == (data_rd_beat[m_axi_data_rid] ==
+                                       data_rd_lengths[m_axi_data_rid][0]))
+          else
+            $error(
+                "data read ID %0d: RLAST %0d on beat %0d of its oldest burst, ARLEN %0d",
+                m_axi_data_rid,
+                m_axi_data_rlast,
+                data_rd_beat[m_axi_data_rid],
+                data_rd_lengths[m_axi_data_rid][0]
+            );
+          if (m_axi_data_rlast) begin
+            void'(data_rd_lengths[m_axi_data_rid].pop_front());
+            data_rd_beat[m_axi_data_rid] = 0;
+          end else begin
+            data_rd_beat[m_axi_data_rid]++;
+          end
+        end
       end
       if (m_axi_key_rvalid && m_axi_key_rready) begin
         a_key_rid_open :
-        assert (key_rd_open[m_axi_key_rid])
+        assert (key_rd_lengths[m_axi_key_rid].size() > 0)
         else $error("key read beat for ID %0d with no read open", m_axi_key_rid);
-        if (m_axi_key_rlast) key_rd_open[m_axi_key_rid] = 1'b0;
+        if (key_rd_lengths[m_axi_key_rid].size() > 0) begin
+          a_key_rlast_order :
+          assert (m_axi_key_rlast == (key_rd_beat[m_axi_key_rid] ==
+                                      key_rd_lengths[m_axi_key_rid][0]))
+          else
+            $error(
+                "key read ID %0d: RLAST %0d on beat %0d of its oldest burst, ARLEN %0d",
+                m_axi_key_rid,
+                m_axi_key_rlast,
+                key_rd_beat[m_axi_key_rid],
+                key_rd_lengths[m_axi_key_rid][0]
+            );
+          if (m_axi_key_rlast) begin
+            void'(key_rd_lengths[m_axi_key_rid].pop_front());
+            key_rd_beat[m_axi_key_rid] = 0;
+          end else begin
+            key_rd_beat[m_axi_key_rid]++;
+          end
+        end
       end
 
-      if (m_axi_data_arvalid && m_axi_data_arready) begin
-        a_data_arid_unique :
-        assert (!data_rd_open[m_axi_data_arid] && !data_wr_open[m_axi_data_arid])
-        else $error("data read ID %0d reused while its burst is in flight", m_axi_data_arid);
-        data_rd_open[m_axi_data_arid] = 1'b1;
+      // write responses in burst order
+      // The oldest write on the ID is the one answered, and its last data beat must have been sent.
+      if (m_axi_data_bvalid && m_axi_data_bready) begin
+        a_data_bid_open :
+        assert (data_wr_bursts[m_axi_data_bid].size() > 0)
+        else $error("write response for ID %0d with no write open", m_axi_data_bid);
+        if (data_wr_bursts[m_axi_data_bid].size() > 0) begin
+          a_data_b_after_wlast :
+          assert (data_wr_bursts[m_axi_data_bid][0] < w_closed)
+          else
+            $error(
+                "write response for ID %0d before the last data beat of its oldest burst",
+                m_axi_data_bid
+            );
+          void'(data_wr_bursts[m_axi_data_bid].pop_front());
+        end
       end
+
+      // addresses
+      if (m_axi_data_arvalid && m_axi_data_arready)
+        data_rd_lengths[m_axi_data_arid].push_back(int'(m_axi_data_arlen));
       if (m_axi_data_awvalid && m_axi_data_awready) begin
-        a_data_awid_unique :
-        assert (!data_wr_open[m_axi_data_awid] && !data_rd_open[m_axi_data_awid])
-        else $error("data write ID %0d reused while its burst is in flight", m_axi_data_awid);
-        data_wr_open[m_axi_data_awid] = 1'b1;
+        data_wr_bursts[m_axi_data_awid].push_back(aw_taken);
         aw_lengths.push_back(int'(m_axi_data_awlen));
+        aw_taken++;
       end
-      if (m_axi_key_arvalid && m_axi_key_arready) begin
-        a_key_arid_unique :
-        assert (!key_rd_open[m_axi_key_arid])
-        else $error("key read ID %0d reused while its burst is in flight", m_axi_key_arid);
-        key_rd_open[m_axi_key_arid] = 1'b1;
-      end
+      if (m_axi_key_arvalid && m_axi_key_arready)
+        key_rd_lengths[m_axi_key_arid].push_back(int'(m_axi_key_arlen));
 
+      // bursts in flight
       a_data_slots :
-      assert (ones(
-          data_rd_open | data_wr_open, 0, DATA_SLOTS - 1
-      ) <= DATA_SLOTS && ones(
-          data_rd_open | data_wr_open, DATA_SLOTS, DATA_SLOTS + RING_SLOTS - 1
-      ) <= RING_SLOTS)
-      else $error("more data or ring bursts in flight than slots");
+      assert (bursts(0, DATA_SLOTS - 1, 1, 0) <= DATA_SLOTS)
+      else
+        $error("%0d data bursts in flight, limit %0d", bursts(0, DATA_SLOTS - 1, 1, 0), DATA_SLOTS);
+      a_ring_slots :
+      assert (bursts(DATA_SLOTS, IDS - 1, 1, 0) <= RING_SLOTS)
+      else
+        $error("%0d ring bursts in flight, limit %0d", bursts(DATA_SLOTS, IDS - 1, 1, 0),
+               RING_SLOTS);
       a_key_slots :
-      assert (ones(key_rd_open, 0, IDS - 1) <= KEY_SLOTS)
-      else $error("more than %0d key bursts in flight", KEY_SLOTS);
+      assert (bursts(0, IDS - 1, 0, 1) <= KEY_SLOTS)
+      else $error("%0d key bursts in flight, limit %0d", bursts(0, IDS - 1, 0, 1), KEY_SLOTS);
 
       // WLAST closes each write burst on its AWLEN + 1-th beat, in address order.
       if (m_axi_data_wvalid && m_axi_data_wready) begin
@@ -400,6 +457,7 @@ module lmf_top_chk #(
         if (m_axi_data_wlast) begin
           w_lengths.push_back(w_beat - 1);
           w_beat = 0;
+          w_closed++;
         end
       end
       while (aw_lengths.size() > 0 && w_lengths.size() > 0) begin

@@ -399,15 +399,21 @@ module lmf_top_harness #(
   end
 
   // OPEN BURSTS BY ID
-  // A faulted context's bursts are told apart by address, so a survivor's traffic never counts.
+  // A faulted context's bursts are told apart by address, so a survivor's traffic never counts. An
+  // ID can hold several bursts, which complete in issue order, so each ID keeps a ring of the
+  // addresses of its open bursts.
   localparam int IDS = 64;
+  localparam int ID_DEPTH = 8;
   localparam int DRAIN_RANGES = 4;
-  bit          open_rd              [         IDS];
-  bit          open_wr              [         IDS];
-  bit          open_key             [         IDS];
-  logic [47:0] open_rd_addr         [         IDS];
-  logic [47:0] open_wr_addr         [         IDS];
-  logic [47:0] open_key_addr        [         IDS];
+  int          open_rd_issued       [         IDS];
+  int          open_rd_done         [         IDS];
+  int          open_wr_issued       [         IDS];
+  int          open_wr_done         [         IDS];
+  int          open_key_issued      [         IDS];
+  int          open_key_done        [         IDS];
+  logic [47:0] open_rd_addr         [IDS][ID_DEPTH];
+  logic [47:0] open_wr_addr         [IDS][ID_DEPTH];
+  logic [47:0] open_key_addr        [IDS][ID_DEPTH];
 
   logic [63:0] drain_lo             [DRAIN_RANGES];
   logic [63:0] drain_hi             [DRAIN_RANGES];
@@ -430,9 +436,12 @@ module lmf_top_harness #(
     int count;
     count = 0;
     for (int id = 0; id < IDS; id++) begin
-      if (open_rd[id] && drained_range(open_rd_addr[id])) count++;
-      if (open_wr[id] && drained_range(open_wr_addr[id])) count++;
-      if (open_key[id] && drained_range(open_key_addr[id])) count++;
+      for (int k = open_rd_done[id]; k < open_rd_issued[id]; k++)
+        if (drained_range(open_rd_addr[id][k%ID_DEPTH])) count++;
+      for (int k = open_wr_done[id]; k < open_wr_issued[id]; k++)
+        if (drained_range(open_wr_addr[id][k%ID_DEPTH])) count++;
+      for (int k = open_key_done[id]; k < open_key_issued[id]; k++)
+        if (drained_range(open_key_addr[id][k%ID_DEPTH])) count++;
     end
     return count;
   endfunction
@@ -441,9 +450,12 @@ module lmf_top_harness #(
     int open_now;
     if (!rst_n) begin
       for (int id = 0; id < IDS; id++) begin
-        open_rd[id]  = 0;
-        open_wr[id]  = 0;
-        open_key[id] = 0;
+        open_rd_issued[id]  = 0;
+        open_rd_done[id]    = 0;
+        open_wr_issued[id]  = 0;
+        open_wr_done[id]    = 0;
+        open_key_issued[id] = 0;
+        open_key_done[id]   = 0;
       end
     end else begin
       // record of the faulted context
@@ -461,24 +473,26 @@ module lmf_top_harness #(
 
       // issue
       if (m_axi_data_arvalid && m_axi_data_arready) begin
-        open_rd[m_axi_data_arid]      = 1;
-        open_rd_addr[m_axi_data_arid] = m_axi_data_araddr;
+        open_rd_addr[m_axi_data_arid][open_rd_issued[m_axi_data_arid]%ID_DEPTH] =
+            m_axi_data_araddr;
+        open_rd_issued[m_axi_data_arid]++;
         if (drained_range(m_axi_data_araddr)) begin
           if (drain_after) drain_late++;
           else drain_issued++;
         end
       end
       if (m_axi_data_awvalid && m_axi_data_awready) begin
-        open_wr[m_axi_data_awid]      = 1;
-        open_wr_addr[m_axi_data_awid] = m_axi_data_awaddr;
+        open_wr_addr[m_axi_data_awid][open_wr_issued[m_axi_data_awid]%ID_DEPTH] =
+            m_axi_data_awaddr;
+        open_wr_issued[m_axi_data_awid]++;
         if (drained_range(m_axi_data_awaddr)) begin
           if (drain_after) drain_late++;
           else drain_issued++;
         end
       end
       if (m_axi_key_arvalid && m_axi_key_arready) begin
-        open_key[m_axi_key_arid]      = 1;
-        open_key_addr[m_axi_key_arid] = m_axi_key_araddr;
+        open_key_addr[m_axi_key_arid][open_key_issued[m_axi_key_arid]%ID_DEPTH] = m_axi_key_araddr;
+        open_key_issued[m_axi_key_arid]++;
         if (drained_range(m_axi_key_araddr)) begin
           if (drain_after) drain_late++;
           else drain_issued++;
@@ -486,9 +500,15 @@ module lmf_top_harness #(
       end
 
       // completion
-      if (m_axi_data_rvalid && m_axi_data_rready && m_axi_data_rlast) open_rd[m_axi_data_rid] = 0;
-      if (m_axi_data_bvalid && m_axi_data_bready) open_wr[m_axi_data_bid] = 0;
-      if (m_axi_key_rvalid && m_axi_key_rready && m_axi_key_rlast) open_key[m_axi_key_rid] = 0;
+      if (m_axi_data_rvalid && m_axi_data_rready && m_axi_data_rlast)
+        open_rd_done[m_axi_data_rid]++;
+      if (m_axi_data_bvalid && m_axi_data_bready) open_wr_done[m_axi_data_bid]++;
+      if (m_axi_key_rvalid && m_axi_key_rready && m_axi_key_rlast) open_key_done[m_axi_key_rid]++;
+      for (int id = 0; id < IDS; id++)
+        if (open_rd_issued[id] - open_rd_done[id] > ID_DEPTH ||
+            open_wr_issued[id] - open_wr_done[id] > ID_DEPTH ||
+            open_key_issued[id] - open_key_done[id] > ID_DEPTH)
+          report($sformatf("more than %0d bursts open on ID %0d", ID_DEPTH, id));
       if (drain_ranges > 0 && !drain_after) begin
         open_now = drain_open();
         if (open_now > drain_peak) drain_peak = open_now;
