@@ -783,6 +783,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        second fill; SLVERR on the fill faults both with ``LMF_FAULT_TWIDDLE`` and no refetch; both
        then run correctly
      - Verilator
+   * - ``top_twiddle_slverr``
+     - 16, 256
+     - two contexts transform with one forward table, key reads of 600 to 700 cycles, and only the
+       first burst of the fill is answered SLVERR. Both fault with ``LMF_FAULT_TWIDDLE``, both error
+       log entries name source 7, ``FAULT_COUNT[7]`` reads 1 and every other counter 0. Both then run
+       correctly.
+     - Verilator
    * - ``top_contain_poison_refill``
      - 16, 256
      - context 0 faults on a poisoned word stored by its LOAD (``LMF_FAULT_UNCORR``); context 1 then

@@ -59,3 +59,71 @@ def burst_cross_case(outdir, offsets, seed):
     bench.save()
     print(f"{len(offsets)} jobs, offsets {[64 * k for k in offsets]} bytes past 4 KB")
 
+
+# ERROR RESPONSE ON A SHARED TWIDDLE FILL
+# Contexts 0 and 1 transform with one prime and one table. The key master is slowed so that both
+# transforms are bound to the slot before the fill's first burst is answered, and that burst alone
+# is answered SLVERR. Both contexts fault with TWIDDLE, and the error is the streamer's.
+TWIDDLE_CONTEXTS = (0, 1)
+SOURCE_STREAMER = 7
+SOURCES = 13
+
+
+def twiddle_slverr_case(outdir, seed):
+    lanes, pages, degree, logn = 16, 256, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    bench.start()
+    bench.line("latency data 20 20")
+    bench.line("latency key 600 700")
+
+    q = m.ntt_primes(31, degree)[0]
+    prime = bench.prime(q, m.primitive_root_2n(q, degree), degree)
+    params = cmd.ParamSet(logn, [prime])
+    inputs = bench.put_limbs(bench.random_limbs(2, degree, q))
+    outputs = bench.buffer(4 * limb, output=True)
+    contexts = [bench.context(c) for c in TWIDDLE_CONTEXTS]
+    code = cmd.FAULT["TWIDDLE"]
+
+    def transform(ctx, number, slot, expect=None):
+        ctx.begin(number, params)
+        ctx.add(cmd.load(0, inputs + ctx.index * limb, logn))
+        ctx.add(cmd.uop("NTT_FWD", dst=1, src0=0, logn=logn))
+        ctx.add(cmd.store(1, outputs + (2 * slot + ctx.index) * limb, logn))
+        return ctx.end(expect_code=expect)
+
+    # FIRST BURST ANSWERED SLVERR
+    # The table starts on a 4 KB boundary, so its first burst covers beats 0 to 15 at most.
+    first_burst = (prime.tw_fwd, prime.tw_fwd + b.BEAT_BYTES - 1)
+    bench.line(f"error key 0 {first_burst[0]:x} {first_burst[1]:x} 2")
+    jobs = [transform(ctx, 0xE20 + ctx.index, 0, code) for ctx in contexts]
+    for ctx in contexts:
+        ctx.doorbell()
+    for ctx, job in zip(contexts, jobs):
+        ctx.wait_record(ctx.fault_record(code, job), timeout=40000)
+    bench.line("noerror key")
+
+    # LOG AND COUNTERS
+    # Each context fault adds one entry naming the streamer, in either order of the contexts, and
+    # the one error response is counted once, under the streamer alone.
+    bench.read(b.ERRLOG_STATUS, 2, 0x8000003F)
+    for _ in contexts:
+        bench.read(b.ERRLOG_ENTRY, 1 << 31 | code << 16 | SOURCE_STREAMER, 0xC0FF000F)
+        bench.write(b.ERRLOG_POP, 1)
+    bench.read(b.ERRLOG_STATUS, 0, 0x8000003F)
+    for source in range(SOURCES):
+        bench.read(b.FAULT_COUNT + 4 * source, 1 if source == SOURCE_STREAMER else 0)
+    for ctx in contexts:
+        bench.read(ctx.reg("CTX_STATUS"), b.STATE["FAULTED"] | code << 8, 0x1FFF07)
+        ctx.clear_fault()
+
+    # BOTH CONTEXTS AGAIN
+    jobs = [transform(ctx, 0xE30 + ctx.index, 1) for ctx in contexts]
+    for ctx in contexts:
+        ctx.doorbell()
+    for ctx, job in zip(contexts, jobs):
+        ctx.wait_record(job.record, timeout=40000)
+    bench.compare([(outputs + 2 * limb, 2 * limb)])
+    bench.read(b.ERRLOG_STATUS, 0, 0x3F)
+    bench.save()
+
