@@ -530,6 +530,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        sequence 14 in place, FREE of the dropped pair, STORE. The model's result equals round(c / q)
        done on the integers and decrypts to the plaintext.
      - Verilator
+   * - ``top_bfv_mod_switch_f1``
+     - 16, 256
+     - LOAD of a BFV ciphertext over primes 1 and 2 of a 3-prime parameter block, ``MOD_LOWER``
+       through sequence 14 with V = 2 and f = 1 (immediate 1 = 0x00020001) in place, FREE of the
+       dropped pair, STORE. The model runs the command as ``RESCALE`` with the same operands, and its
+       result must equal round(c / q_2) taken by CRT over primes 1 and 2 and decrypt to the plaintext.
+     - Verilator
    * - ``top_bfv_mul_1024``, ``top_bfv_mul_4096``
      - 16, 2,048
      - LOAD of two BFV ciphertexts over one prime with plaintext modulus 97 (N = 1,024) or 17
