@@ -177,9 +177,9 @@ decimal.
      - checks every beat listed in an expected image against data memory
    * - ``measure``, ``figure``
      - doorbell-to-record cycle counts and their differences against a limit
-   * - ``rate NAME A B COUNT LIMIT``
+   * - ``rate NAME A B COUNT LIMIT [ALLOWANCE]``
      - slot ``A`` less slot ``B`` over ``COUNT`` operations, which fails when it is missing, zero,
-       negative or above ``LIMIT`` cycles per operation
+       negative or above ``LIMIT`` cycles per operation plus ``ALLOWANCE`` cycles over the run
    * - ``guard``, ``guard_check``
      - counts data-master bursts that touch a range
    * - ``record_guard LO HI``
@@ -826,6 +826,14 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - 16, 2,048
      - the case of ``top_mul_rate`` on a build with ``MAU_EXTRA_STAGES`` = 2, held to the same 284
        cycles
+     - Verilator
+   * - ``top_dispatch_rate``
+     - 16, 256
+     - dispatch rate at the ports. In each of n contexts a job with one ``MOD_LOWER`` of a test
+       sequence is admitted, halted, rung and released by one write of ``HALT`` = 0. A run of 255
+       operations per context less a run of 3 is held to 252 max(8, n) cycles, with max(8, n) cycles
+       allowed on top, from the release to the last record's address. The sequence loops NOPs for
+       n = 1, 2, 8 and 12, and FREEs of unmapped handles for n = 8.
      - Verilator
    * - ``top_target_ntt``
      - 256, 2,048

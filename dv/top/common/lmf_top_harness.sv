@@ -1340,6 +1340,7 @@ module lmf_top_harness #(
     longint c;
     longint d;
     longint e;
+    longint allowance;
     logic [511:0] value;
     logic [511:0] mask;
 
@@ -1413,8 +1414,10 @@ module lmf_top_harness #(
         else if (c > 0 && d > c) report($sformatf("%s takes %0d cycles, limit %0d", name, d, c));
       end else if (command == "rate") begin
         // Per-operation time of a run of operations, as the difference of two measurements over
-        // the operation count, checked without rounding.
-        void'($sscanf(text, "%s %s %d %d %d %d", command, name, a, b, c, e));
+        // the operation count, checked without rounding. An optional last field allows that many
+        // cycles over the whole run.
+        allowance = 0;
+        void'($sscanf(text, "%s %s %d %d %d %d %d", command, name, a, b, c, e, allowance));
         d = figure[a] - figure[b];
         if (c > 0 && d > 0)
           $display(
@@ -1429,8 +1432,9 @@ module lmf_top_harness #(
         else if (figure[a] < 0 || figure[b] < 0)
           report($sformatf("%s lacks one of its measurements", name));
         else if (d <= 0) report($sformatf("%s is %0d cycles for %0d, not a duration", name, d, c));
-        else if (d > e * c)
-          report($sformatf("%s takes %0d cycles for %0d, limit %0d each", name, d, c, e));
+        else if (d > e * c + allowance)
+          report($sformatf("%s takes %0d cycles for %0d, limit %0d each and %0d over the run", name,
+                           d, c, e, allowance));
       end else if (command == "watch") begin
         void'($sscanf(text, "%s %s %h %h", command, word, a, b));
         watch_write = word == "write";
