@@ -792,10 +792,10 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - Verilator
    * - ``top_twiddle_slverr``
      - 16, 256
-     - two contexts transform with one forward table, key reads of 600 to 700 cycles, and only the
-       first burst of the fill is answered SLVERR. Both fault with ``LMF_FAULT_TWIDDLE``, both error
-       log entries name source 7, ``FAULT_COUNT[7]`` reads 1 and every other counter 0. Both then run
-       correctly.
+     - two contexts transform at N = 2,048 with one forward table, whose 21 beats are filled in two
+       bursts, with key reads of 600 to 700 cycles, and only the first burst is answered SLVERR.
+       Both fault with ``LMF_FAULT_TWIDDLE``, both error log entries name source 7,
+       ``FAULT_COUNT[7]`` reads 1 and every other counter 0. Both then run correctly.
      - Verilator
    * - ``top_contain_poison_refill``
      - 16, 256

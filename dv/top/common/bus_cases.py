@@ -61,16 +61,17 @@ def burst_cross_case(outdir, offsets, seed):
 
 
 # ERROR RESPONSE ON A SHARED TWIDDLE FILL
-# Contexts 0 and 1 transform with one prime and one table. The key master is slowed so that both
-# transforms are bound to the slot before the fill's first burst is answered, and that burst alone
-# is answered SLVERR. Both contexts fault with TWIDDLE, and the error is the streamer's.
+# Contexts 0 and 1 transform with one prime and one table of 21 beats, so the fill takes two
+# bursts. The key master is slowed so that both transforms are bound to the slot before the fill's
+# first burst is answered, and that burst alone is answered SLVERR. Both contexts fault with
+# TWIDDLE, and the error is the streamer's.
 TWIDDLE_CONTEXTS = (0, 1)
 SOURCE_STREAMER = 7
 SOURCES = 13
 
 
 def twiddle_slverr_case(outdir, seed):
-    lanes, pages, degree, logn = 16, 256, 1024, 10
+    lanes, pages, degree, logn = 16, 256, 2048, 11
     limb = 4 * degree
     bench = b.Bench(outdir, lanes, pages, seed=seed)
     bench.start()
@@ -93,7 +94,7 @@ def twiddle_slverr_case(outdir, seed):
         return ctx.end(expect_code=expect)
 
     # FIRST BURST ANSWERED SLVERR
-    # The table starts on a 4 KB boundary, so its first burst covers beats 0 to 15 at most.
+    # The table starts on a 4 KB boundary, so its first burst holds beat 0 and its second does not.
     first_burst = (prime.tw_fwd, prime.tw_fwd + b.BEAT_BYTES - 1)
     bench.line(f"error key 0 {first_burst[0]:x} {first_burst[1]:x} 2")
     jobs = [transform(ctx, 0xE20 + ctx.index, 0, code) for ctx in contexts]
