@@ -173,9 +173,9 @@ decimal.
      - checks every beat listed in an expected image against data memory
    * - ``measure``, ``figure``
      - doorbell-to-record cycle counts and their differences against a limit
-   * - ``rate NAME A B COUNT LIMIT``
+   * - ``rate NAME A B COUNT LIMIT [ALLOWANCE]``
      - slot ``A`` less slot ``B`` over ``COUNT`` operations, which fails when it is missing, zero,
-       negative or above ``LIMIT`` cycles per operation
+       negative or above ``LIMIT`` cycles per operation plus ``ALLOWANCE`` cycles over the run
    * - ``guard``, ``guard_check``
      - counts data-master bursts that touch a range
    * - ``record_guard LO HI``
@@ -256,9 +256,13 @@ Checker
   Register responses are always OKAY and answer a request each.
 - Every burst is INCR with 64-byte beats, ``axlen`` at most 15, ``axcache`` 3, ``axprot`` 0, a
   64-byte aligned address and no 4 KB crossing. Write strobes are all ones.
-- Data master IDs are 0 to 35 and key master IDs 0 to 31. An ID names one burst in flight, from its
-  address to its last read beat or write response, across both channels of the data master. At most
-  32 data and 4 ring bursts and 32 key bursts are in flight.
+- Data master IDs are 0 to 35 and key master IDs 0 to 31. A burst is in flight from its address to
+  its last read beat or its write response, and one ID can hold several, as a chunk that reaches a
+  4 KB boundary does. Reads and writes are counted apart. At most 32 data bursts (IDs 0 to 31),
+  4 ring bursts (IDs 32 to 35) and 32 key bursts are in flight.
+- The bursts of one ID complete in issue order. ``RLAST`` comes on beat ``ARLEN + 1`` of the oldest
+  read open on the ID, and a write response answers the oldest write open on its ID, whose last data
+  beat must have gone.
 - ``WLAST`` is on beat ``AWLEN + 1`` of each write burst, in address order, also when data leads the
   address.
 - Read data and write responses are taken in the cycle they are offered.
@@ -527,6 +531,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        sequence 14 in place, FREE of the dropped pair, STORE. The model's result equals round(c / q)
        done on the integers and decrypts to the plaintext.
      - Verilator
+   * - ``top_bfv_mod_switch_f1``
+     - 16, 256
+     - LOAD of a BFV ciphertext over primes 1 and 2 of a 3-prime parameter block, ``MOD_LOWER``
+       through sequence 14 with V = 2 and f = 1 (immediate 1 = 0x00020001) in place, FREE of the
+       dropped pair, STORE. The model runs the command as ``RESCALE`` with the same operands, and its
+       result must equal round(c / q_2) taken by CRT over primes 1 and 2 and decrypt to the plaintext.
+     - Verilator
    * - ``top_bfv_mul_1024``, ``top_bfv_mul_4096``
      - 16, 2,048
      - LOAD of two BFV ciphertexts over one prime with plaintext modulus 97 (N = 1,024) or 17
@@ -672,6 +683,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        to the range; fault record, ``CTX_STATUS``, ``IRQ_STATUS``, error log entry and detail,
        ``FAULT_COUNT``, fault clear; then a STORE at the top of the window
      - Verilator
+   * - ``top_burst_4k_cross``
+     - 16, 256
+     - five jobs, each a LOAD from, a STORE to and a KEY_LOAD from an address 64 k bytes past a 4 KB
+       boundary (k = 1, 5, 8, 12 and 15), every limb stored again and checked against the model.
+       The chunk at the boundary goes out as two bursts on one ID, which the top checker follows
+       burst by burst. Random latency and backpressure on both masters.
+     - Verilator
    * - ``top_abort``
      - 16, 256
      - abort after 12 of 128 store bursts have started on a slow write channel: the fault record only
@@ -773,6 +791,13 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        second fill; SLVERR on the fill faults both with ``LMF_FAULT_TWIDDLE`` and no refetch; both
        then run correctly
      - Verilator
+   * - ``top_twiddle_slverr``
+     - 16, 256
+     - two contexts transform at N = 2,048 with one forward table, whose 21 beats are filled in two
+       bursts, with key reads of 600 to 700 cycles, and only the first burst is answered SLVERR.
+       Both fault with ``LMF_FAULT_TWIDDLE``, both error log entries name source 7,
+       ``FAULT_COUNT[7]`` reads 1 and every other counter 0. Both then run correctly.
+     - Verilator
    * - ``top_contain_poison_refill``
      - 16, 256
      - context 0 faults on a poisoned word stored by its LOAD (``LMF_FAULT_UNCORR``); context 1 then
@@ -838,6 +863,14 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - 16, 2,048
      - the case of ``top_mul_rate`` on a build with ``MAU_EXTRA_STAGES`` = 2, held to the same 284
        cycles
+     - Verilator
+   * - ``top_dispatch_rate``
+     - 16, 256
+     - dispatch rate at the ports. In each of n contexts a job with one ``MOD_LOWER`` of a test
+       sequence is admitted, halted, rung and released by one write of ``HALT`` = 0. A run of 255
+       operations per context less a run of 3 is held to 252 max(8, n) cycles, with max(8, n) cycles
+       allowed on top, from the release to the last record's address. The sequence loops NOPs for
+       n = 1, 2, 8 and 12, and FREEs of unmapped handles for n = 8.
      - Verilator
    * - ``top_target_ntt``
      - 256, 2,048

@@ -399,15 +399,21 @@ module lmf_top_harness #(
   end
 
   // OPEN BURSTS BY ID
-  // A faulted context's bursts are told apart by address, so a survivor's traffic never counts.
+  // A faulted context's bursts are told apart by address, so a survivor's traffic never counts. An
+  // ID can hold several bursts, which complete in issue order, so each ID keeps a ring of the
+  // addresses of its open bursts.
   localparam int IDS = 64;
+  localparam int ID_DEPTH = 8;
   localparam int DRAIN_RANGES = 4;
-  bit          open_rd              [         IDS];
-  bit          open_wr              [         IDS];
-  bit          open_key             [         IDS];
-  logic [47:0] open_rd_addr         [         IDS];
-  logic [47:0] open_wr_addr         [         IDS];
-  logic [47:0] open_key_addr        [         IDS];
+  int          open_rd_issued       [         IDS];
+  int          open_rd_done         [         IDS];
+  int          open_wr_issued       [         IDS];
+  int          open_wr_done         [         IDS];
+  int          open_key_issued      [         IDS];
+  int          open_key_done        [         IDS];
+  logic [47:0] open_rd_addr         [IDS][ID_DEPTH];
+  logic [47:0] open_wr_addr         [IDS][ID_DEPTH];
+  logic [47:0] open_key_addr        [IDS][ID_DEPTH];
 
   logic [63:0] drain_lo             [DRAIN_RANGES];
   logic [63:0] drain_hi             [DRAIN_RANGES];
@@ -430,9 +436,12 @@ module lmf_top_harness #(
     int count;
     count = 0;
     for (int id = 0; id < IDS; id++) begin
-      if (open_rd[id] && drained_range(open_rd_addr[id])) count++;
-      if (open_wr[id] && drained_range(open_wr_addr[id])) count++;
-      if (open_key[id] && drained_range(open_key_addr[id])) count++;
+      for (int k = open_rd_done[id]; k < open_rd_issued[id]; k++)
+        if (drained_range(open_rd_addr[id][k%ID_DEPTH])) count++;
+      for (int k = open_wr_done[id]; k < open_wr_issued[id]; k++)
+        if (drained_range(open_wr_addr[id][k%ID_DEPTH])) count++;
+      for (int k = open_key_done[id]; k < open_key_issued[id]; k++)
+        if (drained_range(open_key_addr[id][k%ID_DEPTH])) count++;
     end
     return count;
   endfunction
@@ -441,9 +450,12 @@ module lmf_top_harness #(
     int open_now;
     if (!rst_n) begin
       for (int id = 0; id < IDS; id++) begin
-        open_rd[id]  = 0;
-        open_wr[id]  = 0;
-        open_key[id] = 0;
+        open_rd_issued[id]  = 0;
+        open_rd_done[id]    = 0;
+        open_wr_issued[id]  = 0;
+        open_wr_done[id]    = 0;
+        open_key_issued[id] = 0;
+        open_key_done[id]   = 0;
       end
     end else begin
       // record of the faulted context
@@ -461,24 +473,26 @@ module lmf_top_harness #(
 
       // issue
       if (m_axi_data_arvalid && m_axi_data_arready) begin
-        open_rd[m_axi_data_arid]      = 1;
-        open_rd_addr[m_axi_data_arid] = m_axi_data_araddr;
+        open_rd_addr[m_axi_data_arid][open_rd_issued[m_axi_data_arid]%ID_DEPTH] =
+            m_axi_data_araddr;
+        open_rd_issued[m_axi_data_arid]++;
         if (drained_range(m_axi_data_araddr)) begin
           if (drain_after) drain_late++;
           else drain_issued++;
         end
       end
       if (m_axi_data_awvalid && m_axi_data_awready) begin
-        open_wr[m_axi_data_awid]      = 1;
-        open_wr_addr[m_axi_data_awid] = m_axi_data_awaddr;
+        open_wr_addr[m_axi_data_awid][open_wr_issued[m_axi_data_awid]%ID_DEPTH] =
+            m_axi_data_awaddr;
+        open_wr_issued[m_axi_data_awid]++;
         if (drained_range(m_axi_data_awaddr)) begin
           if (drain_after) drain_late++;
           else drain_issued++;
         end
       end
       if (m_axi_key_arvalid && m_axi_key_arready) begin
-        open_key[m_axi_key_arid]      = 1;
-        open_key_addr[m_axi_key_arid] = m_axi_key_araddr;
+        open_key_addr[m_axi_key_arid][open_key_issued[m_axi_key_arid]%ID_DEPTH] = m_axi_key_araddr;
+        open_key_issued[m_axi_key_arid]++;
         if (drained_range(m_axi_key_araddr)) begin
           if (drain_after) drain_late++;
           else drain_issued++;
@@ -486,9 +500,15 @@ module lmf_top_harness #(
       end
 
       // completion
-      if (m_axi_data_rvalid && m_axi_data_rready && m_axi_data_rlast) open_rd[m_axi_data_rid] = 0;
-      if (m_axi_data_bvalid && m_axi_data_bready) open_wr[m_axi_data_bid] = 0;
-      if (m_axi_key_rvalid && m_axi_key_rready && m_axi_key_rlast) open_key[m_axi_key_rid] = 0;
+      if (m_axi_data_rvalid && m_axi_data_rready && m_axi_data_rlast)
+        open_rd_done[m_axi_data_rid]++;
+      if (m_axi_data_bvalid && m_axi_data_bready) open_wr_done[m_axi_data_bid]++;
+      if (m_axi_key_rvalid && m_axi_key_rready && m_axi_key_rlast) open_key_done[m_axi_key_rid]++;
+      for (int id = 0; id < IDS; id++)
+        if (open_rd_issued[id] - open_rd_done[id] > ID_DEPTH ||
+            open_wr_issued[id] - open_wr_done[id] > ID_DEPTH ||
+            open_key_issued[id] - open_key_done[id] > ID_DEPTH)
+          report($sformatf("more than %0d bursts open on ID %0d", ID_DEPTH, id));
       if (drain_ranges > 0 && !drain_after) begin
         open_now = drain_open();
         if (open_now > drain_peak) drain_peak = open_now;
@@ -1359,6 +1379,7 @@ module lmf_top_harness #(
     longint c;
     longint d;
     longint e;
+    longint allowance;
     logic [511:0] value;
     logic [511:0] mask;
 
@@ -1432,8 +1453,10 @@ module lmf_top_harness #(
         else if (c > 0 && d > c) report($sformatf("%s takes %0d cycles, limit %0d", name, d, c));
       end else if (command == "rate") begin
         // Per-operation time of a run of operations, as the difference of two measurements over
-        // the operation count, checked without rounding.
-        void'($sscanf(text, "%s %s %d %d %d %d", command, name, a, b, c, e));
+        // the operation count, checked without rounding. An optional last field allows that many
+        // cycles over the whole run.
+        allowance = 0;
+        void'($sscanf(text, "%s %s %d %d %d %d %d", command, name, a, b, c, e, allowance));
         d = figure[a] - figure[b];
         if (c > 0 && d > 0)
           $display(
@@ -1448,8 +1471,9 @@ module lmf_top_harness #(
         else if (figure[a] < 0 || figure[b] < 0)
           report($sformatf("%s lacks one of its measurements", name));
         else if (d <= 0) report($sformatf("%s is %0d cycles for %0d, not a duration", name, d, c));
-        else if (d > e * c)
-          report($sformatf("%s takes %0d cycles for %0d, limit %0d each", name, d, c, e));
+        else if (d > e * c + allowance)
+          report($sformatf("%s takes %0d cycles for %0d, limit %0d each and %0d over the run", name,
+                           d, c, e, allowance));
       end else if (command == "watch") begin
         void'($sscanf(text, "%s %s %h %h", command, word, a, b));
         watch_write = word == "write";
