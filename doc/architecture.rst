@@ -618,8 +618,11 @@ Poison is carried per word: a butterfly with a poisoned input poisons both outpu
 When several apply, the status highest in the table wins. After ``tw_rd_uncorr`` the unit stops
 reading the slot and ends the operation at its next group, as for a kill, but completes it with
 ``ST_TWIDDLE``. The twiddle loader keeps this flag apart from its multiplier check, because the
-scoreboard needs it to report ``LMF_FAULT_TWIDDLE`` when the reissue fails too. A degree that the lane
-count cannot hold completes at once with ``ST_UNCORR``.
+scoreboard needs it to report ``LMF_FAULT_TWIDDLE`` when the reissue fails too. After
+``xlt_rsp_err`` the unit never uses the failed block's pages, stops reading at the end of the
+current group, drops the operation's remaining writes as for a kill, and completes it with
+``ST_UNCORR`` once its rows have left the pipeline. A degree that the lane count cannot hold
+completes at once with ``ST_UNCORR``.
 
 Interface
 ~~~~~~~~~
@@ -709,9 +712,12 @@ evaluation, and products from a schoolbook negacyclic product.
        forced residue failure and retry; single-bit upsets of q, N^-1 and their residues in the
        micro-operation and in the slot registers, and of a twiddle word after the streamer's
        decoder, each failing and then retried clean; uncorrectable twiddle beat (``ST_TWIDDLE``)
-       and its clean reissue, error fill, write-port recheck failure, poisoned input
+       and its clean reissue, error fill, write-port recheck failure, poisoned input;
+       ``xlt_rsp_err`` on a source, destination or scratch block at eight points, with every read
+       and write checked against the pages of good answers, a limb of another context at page 0
+       left intact and the queued operation of another context correct
      - Verilator; Icarus runs a short list (one forward, a round trip, a kill, a retry, an
-       uncorrectable twiddle beat and its reissue)
+       uncorrectable twiddle beat and its reissue, a translation error on a scratch block)
    * - ``ntt_large``
      - 16
      - 8,192 to 32,768 points forward, inverse and round trip, products up to 16,384 points; at

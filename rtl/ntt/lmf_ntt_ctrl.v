@@ -56,6 +56,7 @@ module lmf_ntt_ctrl #(
     output wire [              1:0] op_drop,
     input  wire [              1:0] err_residue,
     input  wire [              1:0] err_uncorr,
+    input  wire [              1:0] err_xlt,
     input  wire [              1:0] err_twiddle,
     input  wire [              1:0] wb_busy
 );
@@ -87,6 +88,7 @@ module lmf_ntt_ctrl #(
   reg     [              7:0] beats_reg                                            [0:SLOTS-1];
   reg     [        SLOTS-1:0] supported_reg;
   reg     [        SLOTS-1:0] killed_reg;
+  reg     [        SLOTS-1:0] xlt_failed_reg;
   reg     [        SLOTS-1:0] residue_reg;
   reg     [        SLOTS-1:0] uncorr_reg;
   reg     [        SLOTS-1:0] tw_uncorr_reg;
@@ -245,6 +247,7 @@ module lmf_ntt_ctrl #(
       valid_reg <= {SLOTS{1'b0}};
       head_reg <= 1'b0;
       killed_reg <= {SLOTS{1'b0}};
+      xlt_failed_reg <= {SLOTS{1'b0}};
       residue_reg <= {SLOTS{1'b0}};
       uncorr_reg <= {SLOTS{1'b0}};
       tw_uncorr_reg <= {SLOTS{1'b0}};
@@ -271,6 +274,7 @@ module lmf_ntt_ctrl #(
         if (kill_hit[slot]) killed_reg[slot] <= 1'b1;
         if (err_residue[slot] || guard_err_reg[slot]) residue_reg[slot] <= 1'b1;
         if (err_uncorr[slot]) uncorr_reg[slot] <= 1'b1;
+        if (err_xlt[slot]) xlt_failed_reg[slot] <= 1'b1;
         if (err_twiddle[slot]) tw_uncorr_reg[slot] <= 1'b1;
 
         // queued operations that can never run go straight to draining
@@ -299,6 +303,7 @@ module lmf_ntt_ctrl #(
         inverse_reg[new_slot] <= (`LMF_UOP_OP(iss_uop) == `LMF_OP_NTT_INV);
         supported_reg[new_slot] <= iss_supported;
         killed_reg[new_slot] <= kill_valid && (`LMF_UOP_CTX(iss_uop) == kill_ctx);
+        xlt_failed_reg[new_slot] <= 1'b0;
         residue_reg[new_slot] <= 1'b0;
         uncorr_reg[new_slot] <= 1'b0;
         tw_uncorr_reg[new_slot] <= 1'b0;
@@ -457,12 +462,13 @@ module lmf_ntt_ctrl #(
   assign rd_cnt = cnt_reg[rd_slot_reg];
   assign rd_tag = tag_reg[rd_slot_reg];
   assign rd_tw_slot = tw_slot_reg[rd_slot_reg];
-  assign rd_stop = killed_reg[rd_slot_reg];
+  // A failed translation stops the operation as a kill does, but its status stays ST_UNCORR.
+  assign rd_stop = killed_reg[rd_slot_reg] || xlt_failed_reg[rd_slot_reg];
 
   assign op_q = {q_reg[1], q_reg[0]};
   assign op_qinv = {qinv_reg[1], qinv_reg[0]};
   assign op_cnst = {cnst_reg[1], cnst_reg[0]};
   assign op_cnst_res = {cnst_res_reg[1], cnst_res_reg[0]};
-  assign op_drop = killed_reg & valid_reg;
+  assign op_drop = (killed_reg | xlt_failed_reg) & valid_reg;
 
 endmodule

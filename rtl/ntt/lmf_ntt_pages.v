@@ -27,12 +27,14 @@ module lmf_ntt_pages #(
     output wire [            `LMF_BLOCK_IDX_W-1:0] xlt_req_block,
     input  wire                                    xlt_rsp_valid,
     input  wire [`LMF_BLOCK_PAGES*`LMF_PAGE_W-1:0] xlt_rsp_pages,
+    input  wire                                    xlt_rsp_err,
 
     // page tables (operand, buffer, page)
     output wire [4*(16384/LANES)*`LMF_PAGE_W-1:0] page_table,
     output wire [                            1:0] table_ready,
     output wire [   `LMF_NTT_PASS_W+`LMF_CNT_W:0] table_step,
     output wire                                   table_steps_done,
+    output wire                                   failed,
     output wire                                   quiet
 );
 
@@ -56,6 +58,7 @@ module lmf_ntt_pages #(
   reg xwrite_reg;
   reg [`LMF_BLOCK_IDX_W-1:0] xblock_reg;
   reg xsteps_done_reg;
+  reg failed_reg;
   reg xreq_valid_reg;
   reg [`LMF_OPND_W-1:0] xreq_opnd_reg;
   reg [CNT_W-1:0] xreq_limb_reg;
@@ -67,6 +70,7 @@ module lmf_ntt_pages #(
   reg [3:0] xlt_tail_reg;
   wire xlt_fire;
   wire xlt_can;
+  wire rsp_good;
   wire [`LMF_OPND_W-1:0] xread_opnd;
   wire [`LMF_OPND_W-1:0] xwrite_opnd;
   wire xwrite_odd;
@@ -84,10 +88,12 @@ module lmf_ntt_pages #(
   assign xwrite_opnd = xwrite_odd ? `LMF_OPND_SCRATCH : `LMF_OPND_DST;
   assign block_last = (rows_log > 4'd5)
       ? ((7'd1 << (rows_log - 4'd5)) - 7'd1) : {`LMF_BLOCK_IDX_W{1'b0}};
-  assign xlt_can = running && !xsteps_done_reg && !stopping && (xstep_reg <= step + 1'b1)
+  assign xlt_can = running && !xsteps_done_reg && !stopping && !failed_reg
+      && (xstep_reg <= step + 1'b1)
       && (!xreq_valid_reg || xlt_req_ready) && (xlt_open_reg < XLT_SLOTS - 1);
   assign xlt_fire = xreq_valid_reg && xlt_req_ready;
   assign rsp_meta = xlt_meta_reg[xlt_head_reg];
+  assign rsp_good = xlt_rsp_valid && !xlt_rsp_err;
   assign table_full = {1'b0, block_last, 1'b0} + 9'd2;
 
   always @(posedge clk) begin
@@ -98,6 +104,7 @@ module lmf_ntt_pages #(
       xwrite_reg <= 1'b0;
       xblock_reg <= {`LMF_BLOCK_IDX_W{1'b0}};
       xsteps_done_reg <= 1'b0;
+      failed_reg <= 1'b0;
       xreq_valid_reg <= 1'b0;
       table_ready_reg <= 2'b00;
       table_count_reg[0] <= {XLT_COUNT_W{1'b0}};
@@ -110,6 +117,7 @@ module lmf_ntt_pages #(
         xwrite_reg <= 1'b0;
         xblock_reg <= {`LMF_BLOCK_IDX_W{1'b0}};
         xsteps_done_reg <= 1'b0;
+        failed_reg <= 1'b0;
         table_ready_reg <= 2'b00;
       end else begin
         if (xlt_fire) xreq_valid_reg <= 1'b0;
@@ -142,7 +150,10 @@ module lmf_ntt_pages #(
           end
         end
 
-        if (xlt_rsp_valid) begin
+        // A failed answer is not counted, so its table never becomes ready and its zero pages are
+        // never read or written.
+        if (xlt_rsp_valid && xlt_rsp_err) failed_reg <= 1'b1;
+        if (rsp_good) begin
           if (table_count_reg[rsp_meta[META_W-2]] + 1'b1 == table_full) begin
             table_ready_reg[rsp_meta[META_W-2]] <= 1'b1;
           end
@@ -177,7 +188,7 @@ module lmf_ntt_pages #(
       reg [BLOCK_PAGES*PAGE_W-1:0] block_reg;
 
       always @(posedge clk) begin
-        if (xlt_rsp_valid && rsp_meta[META_W-1:META_W-2] == SLOT[TABLE_W-2:TABLE_W-3]
+        if (rsp_good && rsp_meta[META_W-1:META_W-2] == SLOT[TABLE_W-2:TABLE_W-3]
             && rsp_meta[TABLE_W-4:0] == SLOT[TABLE_W-4:0]) begin
           block_reg <= xlt_rsp_pages;
         end
@@ -196,6 +207,7 @@ module lmf_ntt_pages #(
   assign table_ready = table_ready_reg;
   assign table_step = xstep_reg;
   assign table_steps_done = xsteps_done_reg;
+  assign failed = failed_reg;
   assign quiet = (xlt_open_reg == {XLT_COUNT_W{1'b0}}) && !xreq_valid_reg;
 
 endmodule

@@ -18,6 +18,7 @@ module lmf_ntt_seq #(
     input  wire                   rd_stop,
     output wire                   rd_done,
     output wire [            1:0] err_uncorr,
+    output wire [            1:0] err_xlt,
 
     // translation
     output wire                                    xlt_req_valid,
@@ -153,6 +154,7 @@ module lmf_ntt_seq #(
   wire    [                     1:0] table_ready;
   wire    [              STEP_W-1:0] xstep;
   wire                               xsteps_done;
+  wire                               xlt_failed;
   wire                               xlt_quiet;
 
   // READ REQUEST REGISTER
@@ -168,6 +170,7 @@ module lmf_ntt_seq #(
   reg     [                     3:0] rsp_grow_reg          [    0:RD_LAT-1];
   reg     [              RD_LAT-1:0] rsp_op_reg;
   reg     [                     1:0] uncorr_reg;
+  reg     [                     1:0] xlt_err_reg;
 
   // CHUNK COUNTER
   reg                                ec_valid_reg;
@@ -239,7 +242,7 @@ module lmf_ntt_seq #(
   genvar row;
 
   assign running = (state_reg == S_RUN);
-  assign stopping = rd_stop;
+  assign stopping = rd_stop || xlt_failed;
 
   // PASS PLAN
   assign last_pass = logn_reg[PASS_W:1] + {{(PASS_W - 1) {1'b0}}, logn_reg[0]} - 1'b1;
@@ -563,15 +566,18 @@ module lmf_ntt_seq #(
       rsp_valid_reg <= {RD_LAT{1'b0}};
       rsp_op_reg <= {RD_LAT{1'b0}};
       uncorr_reg <= 2'b00;
+      xlt_err_reg <= 2'b00;
     end else begin
       rsp_valid_reg <= {rsp_valid_reg[RD_LAT-2:0], req_valid_reg && spm_req_ready};
       rsp_op_reg <= {rsp_op_reg[RD_LAT-2:0], req_gd_reg[`LMF_NTT_GD_OP]};
       uncorr_reg <= 2'b00;
+      xlt_err_reg <= 2'b00;
       if (gather_write && |rsp_poison) begin
         uncorr_reg[rsp_op_reg[RD_LAT-1]] <= 1'b1;
       end
       if (xlt_rsp_valid && xlt_rsp_err) begin
-        uncorr_reg[op_reg] <= 1'b1;
+        uncorr_reg[op_reg]  <= 1'b1;
+        xlt_err_reg[op_reg] <= 1'b1;
       end
     end
   end
@@ -593,6 +599,7 @@ module lmf_ntt_seq #(
   assign gather_write = spm_rsp_valid && rsp_valid_reg[RD_LAT-1];
   assign gather_row = rsp_grow_reg[RD_LAT-1];
   assign err_uncorr = uncorr_reg;
+  assign err_xlt = xlt_err_reg;
   assign rd_done = rd_done_reg;
 
   // CHUNK COUNTER
@@ -656,10 +663,12 @@ module lmf_ntt_seq #(
       .xlt_req_block   (xlt_req_block),
       .xlt_rsp_valid   (xlt_rsp_valid),
       .xlt_rsp_pages   (xlt_rsp_pages),
+      .xlt_rsp_err     (xlt_rsp_err),
       .page_table      (page_table),
       .table_ready     (table_ready),
       .table_step      (xstep),
       .table_steps_done(xsteps_done),
+      .failed          (xlt_failed),
       .quiet           (xlt_quiet)
   );
 

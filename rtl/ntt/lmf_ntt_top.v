@@ -107,6 +107,7 @@ module lmf_ntt_top #(
   wire [              1:0] wb_busy;
   wire [              1:0] err_residue;
   wire [              1:0] err_uncorr;
+  wire [              1:0] err_xlt;
   wire [              1:0] err_twiddle;
   wire [              1:0] twl_err;
   wire                     twl_halted;
@@ -218,6 +219,7 @@ module lmf_ntt_top #(
       .op_drop         (op_drop),
       .err_residue     (err_residue),
       .err_uncorr      (err_uncorr),
+      .err_xlt         (err_xlt),
       .err_twiddle     (err_twiddle),
       .wb_busy         (wb_busy)
   );
@@ -242,6 +244,7 @@ module lmf_ntt_top #(
       .rd_stop           (seq_stop),
       .rd_done           (rd_done),
       .err_uncorr        (err_uncorr),
+      .err_xlt           (err_xlt),
       .xlt_req_valid     (xlt_req_valid),
       .xlt_req_ready     (xlt_req_ready),
       .xlt_req_tag       (xlt_req_tag),

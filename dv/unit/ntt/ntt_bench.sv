@@ -30,6 +30,8 @@ module ntt_bench #(
   localparam C_POISON = 12;
   localparam C_CHECKPOISON = 13;
   localparam C_UPSET = 14;
+  localparam C_XLT_ERR = 15;
+  localparam C_GUARD = 16;
 
   // upset targets: fields of the next micro-operation, then registers of the running slot
   localparam U_UOP_Q = 0;
@@ -179,6 +181,13 @@ module ntt_bench #(
   bit [31:0] mem_data[0:MODEL_PAGES*4*LANES-1];
   bit mem_poison[0:MODEL_PAGES*4*LANES-1];
 
+  // PAGE GUARD
+  // While armed, every read must hit a page from a good translation answer, and every write a
+  // destination or scratch page from one.
+  bit guard_armed = 1'b0;
+  bit page_readable[0:MODEL_PAGES-1];
+  bit page_writable[0:MODEL_PAGES-1];
+
   function automatic [6:0] res127(input [31:0] value);
     res127 = value % 127;
   endfunction
@@ -234,6 +243,10 @@ module ntt_bench #(
     end
     rd_pipe_valid[0] <= rd_req_valid && rd_req_ready && rst_n;
     rd_pipe_addr[0]  <= {rd_req_page, rd_req_bank};
+    if (guard_armed && rd_req_valid && rd_req_ready && rst_n && !page_readable[rd_req_page]) begin
+      $display("FAIL read of page %0d, which no good translation named", rd_req_page);
+      errors = errors + 1;
+    end
     if (rd_req_valid && rd_req_write) begin
       $display("FAIL read port asked to write");
       errors = errors + 1;
@@ -241,6 +254,10 @@ module ntt_bench #(
 
     // write port and its recheck
     mismatch = 1'b0;
+    if (guard_armed && wr_req_valid && wr_req_ready && rst_n && !page_writable[wr_req_page]) begin
+      $display("FAIL write of page %0d, which no good translation named", wr_req_page);
+      errors = errors + 1;
+    end
     if (wr_req_valid && wr_req_ready && rst_n) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (wr_req_wen[lane]) begin
@@ -274,9 +291,15 @@ module ntt_bench #(
   integer op_np[0:31];
   integer xlt_queue_time[0:XLT_DEPTH-1];
   reg [`LMF_BLOCK_PAGES*`LMF_PAGE_W-1:0] xlt_queue_pages[0:XLT_DEPTH-1];
+  reg xlt_queue_err[0:XLT_DEPTH-1];
+  reg xlt_queue_write[0:XLT_DEPTH-1];
+  integer xlt_queue_count[0:XLT_DEPTH-1];
   integer xlt_head = 0;
   integer xlt_tail = 0;
   integer xlt_count = 0;
+  integer xlt_err_tag = -1;  // operation whose request is answered with an error
+  integer xlt_err_opnd = 0;
+  integer xlt_err_left = 0;  // matching requests still to pass before the failing one
 
   function automatic integer limb_page(input integer base, input integer np, input integer index);
     limb_page = base + ((index ^ 5) & (np - 1));
@@ -290,8 +313,11 @@ module ntt_bench #(
     integer base;
     integer page;
     integer np;
+    integer used;
     reg [`LMF_BLOCK_PAGES*`LMF_PAGE_W-1:0] pages;
+    reg failed;
     xlt_rsp_valid <= 1'b0;
+    xlt_rsp_err   <= 1'b0;
     if (xlt_req_valid && xlt_req_ready && rst_n) begin
       np = op_np[xlt_req_tag];
       case (xlt_req_opnd)
@@ -306,12 +332,33 @@ module ntt_bench #(
       endcase
       base = base + xlt_req_limb * np;
       pages = '0;
+      used = 0;
       for (page = 0; page < `LMF_BLOCK_PAGES; page = page + 1) begin
         if (xlt_req_block * 8 + page < np) begin
           pages[page*`LMF_PAGE_W+:`LMF_PAGE_W] = limb_page(base, np, xlt_req_block * 8 + page);
+          used = used + 1;
         end
       end
+
+      // forced error answer, with zero pages as the memory manager returns them
+      failed = 1'b0;
+      if (xlt_req_tag == xlt_err_tag && xlt_req_opnd == xlt_err_opnd) begin
+        if (xlt_err_left == 0) begin
+          failed = 1'b1;
+          pages = '0;
+          xlt_err_tag = -1;
+          $display("translation error on tag %0d operand %0d limb %0d block %0d at cycle %0d",
+                   xlt_req_tag, xlt_req_opnd, xlt_req_limb, xlt_req_block, cycle);
+        end else begin
+          xlt_err_left = xlt_err_left - 1;
+        end
+      end
+
       xlt_queue_pages[xlt_tail] = pages;
+      xlt_queue_err[xlt_tail] = failed;
+      xlt_queue_write[xlt_tail] = (xlt_req_opnd == `LMF_OPND_DST)
+          || (xlt_req_opnd == `LMF_OPND_SCRATCH);
+      xlt_queue_count[xlt_tail] = used;
       xlt_queue_time[xlt_tail] = cycle + 2 + ($urandom % xlt_max_delay);
       xlt_tail = (xlt_tail + 1) % XLT_DEPTH;
       xlt_count = xlt_count + 1;
@@ -319,6 +366,15 @@ module ntt_bench #(
     if (xlt_count > 0 && cycle >= xlt_queue_time[xlt_head]) begin
       xlt_rsp_valid <= 1'b1;
       xlt_rsp_pages <= xlt_queue_pages[xlt_head];
+      xlt_rsp_err   <= xlt_queue_err[xlt_head];
+      if (!xlt_queue_err[xlt_head]) begin
+        for (page = 0; page < xlt_queue_count[xlt_head]; page = page + 1) begin
+          page_readable[xlt_queue_pages[xlt_head][page*`LMF_PAGE_W+:`LMF_PAGE_W]] = 1'b1;
+          if (xlt_queue_write[xlt_head]) begin
+            page_writable[xlt_queue_pages[xlt_head][page*`LMF_PAGE_W+:`LMF_PAGE_W]] = 1'b1;
+          end
+        end
+      end
       xlt_head = (xlt_head + 1) % XLT_DEPTH;
       xlt_count = xlt_count - 1;
     end
@@ -699,6 +755,15 @@ module ntt_bench #(
     endcase
   endtask
 
+  task automatic guard(input integer armed);
+    integer page;
+    for (page = 0; page < MODEL_PAGES; page = page + 1) begin
+      page_readable[page] = 1'b0;
+      page_writable[page] = 1'b0;
+    end
+    guard_armed = armed;
+  endtask
+
   task automatic check_poison(input integer base, input integer np, input integer expect_any);
     integer row;
     integer lane;
@@ -737,7 +802,7 @@ module ntt_bench #(
       end
       case (command)
         C_LOAD, C_CHECK, C_TABLE, C_WAIT, C_KILL, C_FAULT, C_IDLE, C_TIMING, C_POISON,
-        C_CHECKPOISON, C_MUL, C_ISSUE, C_UPSET: begin
+        C_CHECKPOISON, C_MUL, C_ISSUE, C_UPSET, C_XLT_ERR, C_GUARD: begin
           for (index = 0; index < 16; index = index + 1) field[index] = 0;
         end
         default: ;
@@ -816,6 +881,16 @@ module ntt_bench #(
           count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
           upset(field[0], field[1], field[2]);
         end
+        C_XLT_ERR: begin
+          count = $fscanf(fd, "%d %d %d", field[0], field[1], field[2]);
+          xlt_err_tag = field[0];
+          xlt_err_opnd = field[1];
+          xlt_err_left = field[2];
+        end
+        C_GUARD: begin
+          count = $fscanf(fd, "%d", field[0]);
+          guard(field[0]);
+        end
         C_END: ;
         default: begin
           $display("FAIL unknown script command %0d", command);
@@ -846,6 +921,10 @@ module ntt_bench #(
     wait_cycles(5);
     run_script();
     wait_cycles(50);
+    if (xlt_err_tag >= 0) begin
+      $display("FAIL the scripted translation error was never answered");
+      errors = errors + 1;
+    end
     if (errors == 0) $display("PASS ntt bench, %0d cycles", cycle);
     else $display("FAIL ntt bench, %0d errors", errors);
     $finish;

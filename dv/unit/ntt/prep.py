@@ -11,11 +11,12 @@ MODEL_PAGES = 2048
 
 # script commands, as read by ntt_bench
 END, LOAD, TABLE, ISSUE, WAIT, CHECK, MUL, KILL, FAULT, IDLE, CLEARTAGS, TIMING, POISON, \
-    CHECKPOISON, UPSET = range(15)
+    CHECKPOISON, UPSET, XLT_ERR, GUARD = range(17)
 # upset targets, as numbered in ntt_bench
 U_UOP_Q, U_UOP_CNST, U_Q, U_Q_RES, U_CNST, U_CNST_RES = range(6)
 OP_FWD, OP_INV = 0x20, 0x21
 ST_CLEAN, ST_RESIDUE, ST_UNCORR, ST_BUSERR, ST_ABORTED, ST_ADDR, ST_TWIDDLE = range(7)
+OPND_SRC0, OPND_DST, OPND_SCRATCH = 0, 3, 4
 
 
 def bitrev(x, bits):
@@ -320,6 +321,47 @@ def batch_case(cases, q, n, limbs):
         cases.check(ntt_ref(a, q, n), dst + k * step, n)
 
 
+def translation_error_case(cases, q, n, opnd, index, cnt=0, next_q=None, next_inverse=False):
+    """The index-th translation of one operand is answered with an error part way through.
+
+    The failed block comes back as page 0, which holds another context's limb. The operation must
+    touch no page outside its good answers and end with ST_UNCORR, and the operation queued behind
+    it, of another context, must give the reference result.
+    """
+    cases.reset_pages()
+    limbs = cnt + 1
+    victim = cases.random_poly(q, n)
+    victim_base = cases.pages(n)
+    assert victim_base == 0
+    inputs = [cases.random_poly(q, n) for _ in range(limbs)]
+    pa = [cases.pages(n, limbs) for _ in range(3)]
+    next_q = next_q or q
+    b = cases.random_poly(next_q, n)
+    pb = [cases.pages(n) for _ in range(3)]
+    step = cases.npages(n)
+    cases.load(victim, victim_base, n)
+    for k, a in enumerate(inputs):
+        cases.load(a, pa[0] + k * step, n)
+    cases.load(b, pb[0], n)
+    cases.table_id(q, n, False)
+    cases.table_id(next_q, n, next_inverse)
+
+    cases.emit(GUARD, 1)
+    failing = cases.tag()
+    cases.emit(XLT_ERR, failing, opnd, index)
+    cases.issue(False, q, n, pa[0], pa[1], pa[2], cnt=cnt, ctx=1, tag=failing)
+    following = cases.issue(next_inverse, next_q, n, pb[0], pb[1], pb[2], ctx=2)
+    cases.wait(failing, ST_UNCORR)
+    cases.wait(following)
+    cases.emit(GUARD, 0)
+
+    cases.check(victim, victim_base, n)
+    for k, a in enumerate(inputs):
+        cases.check(a, pa[0] + k * step, n)
+    expect = intt_ref(b, next_q, n) if next_inverse else ntt_ref(b, next_q, n)
+    cases.check(expect, pb[1], n)
+
+
 def main_short(outdir):
     """The few cases that Icarus can afford: both directions, a kill and two retries."""
     cases = Cases(outdir, 16, seed=11, name="short")
@@ -342,6 +384,7 @@ def main_short(outdir):
     cases.wait(cases.issue(False, q, n, pd[0], pd[1], pd[2], tag=t, retry=1))
     cases.check(ntt_ref(c, q, n), pd[1], n)
     twiddle_retry_case(cases, q, n, pd, c, read=3)
+    translation_error_case(cases, q, 10, OPND_SCRATCH, 3)
     cases.finish()
 
 
@@ -459,6 +502,14 @@ def main_small(outdir):
     cases.emit(POISON, pf[1], 2, 3)
     cases.wait(cases.issue(True, primes[1], n, pf[1], pf[0], pf[2]), ST_UNCORR)
     cases.emit(CHECKPOISON, pf[0], cases.npages(n), 1)
+
+    # translation errors on a source, a destination and a scratch block, early and late
+    points = [(12, OPND_SRC0, 0, 0), (10, OPND_SRC0, 2, 1), (12, OPND_SCRATCH, 0, 0),
+              (12, OPND_DST, 0, 0), (11, OPND_SCRATCH, 13, 0), (12, OPND_DST, 20, 0),
+              (12, OPND_SCRATCH, 30, 0), (12, OPND_DST, 36, 0)]
+    for i, (n, opnd, index, cnt) in enumerate(points):
+        translation_error_case(cases, primes[0], n, opnd, index, cnt=cnt, next_q=primes[2],
+                               next_inverse=(i % 2 == 1))
     cases.finish()
 
 
