@@ -2386,8 +2386,9 @@ allow (16 lanes and the 256 pages that their preparation scripts are written for
 
 The tests below were added after that run and have not been through ``.ci/run``. Their simulation
 CPU times were measured with ``run_all.sh`` on a host shared with other builds, where the
-16-lane harness ran at about 4,000 cycles per CPU second. Together they add about 560 CPU seconds,
-or about five minutes of the two-core run.
+16-lane harness ran at about 4,000 cycles per CPU second. Together they add about 580 CPU seconds,
+or about five minutes of the two-core run. The two ``ntt`` rows were measured by running the unit's
+own builds on those cases alone.
 
 .. list-table::
    :header-rows: 1
@@ -2416,6 +2417,12 @@ or about five minutes of the two-core run.
    * - ``cmd``, the tree sequences
      - about 6,800 of 13,321
      - under 1 s
+   * - ``ntt``, the translation error cases in Verilator
+     - 28,096 of 132,300
+     - 7 s
+   * - ``ntt``, the translation error case in Icarus
+     - 1,151 of 8,371
+     - 12 s
 
 Outside ``make test`` the largest single costs are the Yosys ``check`` pass on the flattened
 ``lmf_top`` and permutation unit (185 s of 263 s and 175 s of 228 s), the PDR proof of
