@@ -47,6 +47,7 @@ bind lmf_ntt_seq lmf_ntt_seq_chk #(
     .rf_valid       (rf_valid),
     .wb_alloc_valid (wb_alloc_valid),
     .wb_ok          (wb_ok),
+    .xlt_failed     (xlt_failed),
     .xlt_open_reg   (u_pages.xlt_open_reg)
 );
 

@@ -16,6 +16,7 @@ module lmf_ntt_seq_chk #(
     input wire        rf_valid,
     input wire        wb_alloc_valid,
     input wire        wb_ok,
+    input wire        xlt_failed,
     input wire [ 8:0] xlt_open_reg
 );
 
@@ -35,6 +36,10 @@ module lmf_ntt_seq_chk #(
 
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_valid |-> wb_ok);
+
+  // After a failed translation answer the operation starts no further group.
+  a_no_group_after_xlt_error :
+  assert property (@(posedge clk) disable iff (!rst_n) load && row_reg == 2'd0 |-> !xlt_failed);
 
   a_translations_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) xlt_open_reg <= 9'd16);
