@@ -26,11 +26,17 @@ LINT_BUILDS := $(foreach build,$(BUILDS),$(if $(filter $(TOP_BUILD),$(build)),$(
 # unit alone needs 7 minutes and 6 GB.
 REDUCED := $(subst $(space),$(comma),$(strip $(REDUCED_PARAMS)))
 
+# At 16 lanes a row is one store beat and one word-fetch group, so the store path and the word
+# fetch take branches that the shipped size does not. The whole block is read once more at 32
+# lanes, which instantiates the same generate branches as 256 lanes, and it starts first.
+WIDE_PARAMS := LANES=32
+
 # The permutation unit takes the longest after the whole block, so it starts beside it.
 PERM_BUILD := lmf_perm_top:rtl/perm/perm.f
 ELAB_ORDER := $(filter $(TOP_BUILD),$(BUILDS)) $(filter $(PERM_BUILD),$(BUILDS)) \
 	$(filter-out $(TOP_BUILD) $(PERM_BUILD),$(BUILDS))
-ELAB_BUILDS := $(foreach build,$(ELAB_ORDER),$(build)$(if $(filter %.f,$(build)),:$(REDUCED)))
+ELAB_BUILDS := $(addsuffix :$(WIDE_PARAMS),$(filter $(TOP_BUILD),$(BUILDS))) \
+	$(foreach build,$(ELAB_ORDER),$(build)$(if $(filter %.f,$(build)),:$(REDUCED)))
 
 # UNIT SYNTHESIS
 SYNTH_UNITS := \

@@ -2274,8 +2274,51 @@ other build a few seconds, so the lint step lasts as long as the Verilator lint 
 rejects ``lmf_dma_store`` at 16 lanes (a shift by the whole width of its stage register), so the
 units are linted at full size.
 
-Elab starts ``lmf_top`` and then the permutation unit, the two longest builds, and the others run
-beside them.
+``make elab`` reads each file list at 16 lanes and each common module at its own default
+parameters, which are the shipped 256 lanes where a module has them. At 16 lanes a scratchpad row is
+one store beat and one word-fetch group, so three modules take branches that the shipped size does
+not, and ``lmf_top`` is read a second time at 32 lanes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - 16 lanes
+     - 32 and 256 lanes
+   * - ``lmf_dma_store``
+     - ``g_single``
+     - ``g_shift``
+   * - ``lmf_dma_land``
+     - ``g_fifo``
+     - ``g_register``
+   * - ``lmf_word_fetch``
+     - ``g_one``
+     - ``g_many``
+
+We listed every generate block that slang instantiates in ``lmf_top`` at 16, 32 and 256 lanes. The
+lists at 32 and 256 lanes are equal, and the one at 16 lanes differs only in the rows above. The
+units are not read at 32 lanes on their own, because the 32-lane read of the whole block takes every
+branch that they hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - lanes read
+   * - ``lmf_top`` (``rtl/lmf.f``)
+     - 32 and 16
+   * - the unit file lists (``rtl/*/*.f``)
+     - 16
+   * - the common modules (``rtl/common/lmf_*.v``)
+     - their defaults
+
+Elab starts the two reads of ``lmf_top`` and then the permutation unit, the longest builds, and the
+others run beside them. Read alone on the shared host, the 32-lane read of ``lmf_top`` took 261 CPU s
+(251 s user) and 2.7 GB resident at its peak. A whole ``make elab`` with ``JOBS=2`` on that host,
+at a load average of 14 to 24 from other jobs, passed every build in 48 minutes of wall time and
+1,614 CPU s, with 4.7 GB resident while the two reads of ``lmf_top`` overlapped. These figures are
+inflated by the load and have not been measured on an idle two-core host. The added read is about
+as long as the 16-lane one, so it adds about half its CPU time to the step on two cores.
 
 CI time
 ~~~~~~~
