@@ -115,8 +115,10 @@ Testbench
 the AXI4-Lite host model, the data memory model, the key store model, the bus monitors, a cycle
 watchdog and the script interpreter. A test's top module instantiates the harness with its sizes and
 calls ``run``. Every bus model shares ``rst_n`` with the block. The checker ``lmf_top_chk`` is bound
-to ``lmf_top`` under Verilator. Any 16-lane build of the harness runs any 16-lane case directory with
-``+casedir=DIR``, and ``+test=NAME`` sets the name printed in the result line.
+to ``lmf_top`` under Verilator, and ``lmf_fifo_chk`` and ``lmf_skid_chk`` to every ``lmf_fifo`` and
+``lmf_skid`` inside it, as in the unit tests (``dv/top/common/sva.f``). Any 16-lane build of the
+harness runs any 16-lane case directory with ``+casedir=DIR``, and ``+test=NAME`` sets the name
+printed in the result line.
 
 Apart from the upset campaign below, faults are injected only at unit boundaries of the unit
 boundaries note, with ``force`` on nets of ``lmf_top`` for one cycle: the ``cpl_status`` of a unit's completion, one data bit of a unit's
@@ -1742,6 +1744,11 @@ injector. ``top_mixed_stream`` took 44 s of CPU for its 110,973 cycles on it. Th
 unchanged. Registers are flipped by hierarchical assignment with the tasks of ``dv/upset/``, and the
 scratchpad code word is forced on a net for one cycle.
 
+A flip at the MAU result delay line changes the head entry of an ``lmf_fifo`` slice that may be
+held, so the injector also increments ``upsets`` in the ``lmf_fifo_chk`` of that slice. The
+checker then skips ``a_data_held`` for the one edge that samples the flipped entry. Its other
+assertions, and every assertion of the other FIFOs, stay armed.
+
 Sites
 ^^^^^
 
@@ -2559,6 +2566,7 @@ Any other point is named by the two instances above its checker, counted from th
        fails again; a dispatch held, a context out of window credit, a job waiting for admission and
        32 key bursts open; the corner cases below
    * - ``lmf_fifo_chk``, ``lmf_skid_chk``, every ``lmf_fifo`` and ``lmf_skid``, in the unit tests
+       and the top-level tests
      - full, and empty again after being full
    * - the unit checkers (``lmf_key_top_chk``, ``lmf_dma_top_chk`` and others)
      - their own points, such as every key ID in use or a kill with data bursts open
@@ -2705,9 +2713,9 @@ difference. The lines still uncovered are nine in the context state machine
 gadget word as a scalar), the memory manager's free pool and the NTT sequencer (a poisoned
 twiddle beat). ``build/coverage/uncovered.txt`` lists them.
 
-Of the 240 cover points, 193 were hit. The FIFO checkers are bound in the unit tests only, because
-the upset campaigns flip lane registers whose values reach a FIFO while its head is held, which
-fails the checker's held-data assertion. The 47 points never hit are:
+Of the 240 cover points, 193 were hit. In that run the FIFO and skid checkers were bound in the
+unit tests only, and their points at the top have not been counted since. The 47 points never hit
+are:
 
 - ``c_cmd_fault_ctrl_ecc``, ``c_mmu_fault_ctrl_ecc`` and ``c_kill_ctrl_ecc`` of
   ``lmf_top_cover_chk``: no top-level test makes a double error in a control RAM (the ``mmu`` and

@@ -15,11 +15,19 @@ module lmf_fifo_chk #(
     input wire [COUNT_WIDTH-1:0] count
 );
 
-  wire    push = s_valid && s_ready;
-  wire    pop = m_valid && m_ready;
-  integer expected_count;
-  reg     running;  // out of reset for at least one edge
-  reg     was_full;  // full since it was last empty
+  wire         push = s_valid && s_ready;
+  wire         pop = m_valid && m_ready;
+  integer      expected_count;
+  reg          running;  // out of reset for at least one edge
+  reg          was_full;  // full since it was last empty
+
+  // A testbench that flips a stored bit of this FIFO increments upsets in the same time step, and
+  // the held-data check skips the one edge that samples the flipped entry.
+  int unsigned upsets;  // raised by testbench upsets
+  int unsigned upsets_seen;
+  wire         upset_edge = upsets != upsets_seen;
+
+  always @(posedge clk) upsets_seen <= upsets;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -58,7 +66,9 @@ module lmf_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid);
 
   a_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> $stable(m_data));
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> upset_edge || $stable(
+      m_data
+  ));
 
   // RESET
   a_idle_in_reset :

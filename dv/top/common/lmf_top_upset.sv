@@ -376,6 +376,10 @@ module lmf_top_upset #(
               waited++;
             end
             mau_live = dut.u_mau.u_result.u_queue.g_word[lane].u_slice.g_flops.m_valid_reg;
+            // The slice's own checker skips its held-data check for the edge after the flip.
+`ifdef LMF_SVA
+            dut.u_mau.u_result.u_queue.g_word[lane].u_slice.u_lmf_fifo_chk.upsets++;
+`endif
             dut.u_mau.u_result.u_queue.g_word[lane].u_slice.g_flops.entries[
                 dut.u_mau.u_result.u_queue.g_word[lane].u_slice.read_pointer_reg][mau_point] =
                 !dut.u_mau.u_result.u_queue.g_word[lane].u_slice.g_flops.entries[
