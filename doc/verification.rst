@@ -746,8 +746,8 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - Verilator
    * - ``top_contain_throughput``
      - 16, 2,048
-     - the same scenario run without and then with the fault: the other contexts take at most 1 %
-       more cycles with the fault, results
+     - the other contexts of the same scenario alone and then with the fault: at most 1 % more
+       cycles with the fault, results
      - Verilator
    * - ``top_contain_release_busy``
      - 16, 2,048
@@ -905,10 +905,21 @@ are back.
 The release figure runs from the cycle in which the ``ABORT`` write takes effect at the host port to
 the address handshake of context 1's parameter block read. The specification has no free-page
 register, and admission is the first event at the ports that needs the pages, so the figure also
-contains the admission and the parameter fetch issue. The throughput figure runs from the first
-doorbell of the other contexts to the later of their two records, once with context 0 running to
-completion and once with the abort. Note that in the fault-free run context 0 still runs its
-multiplies while the others work.
+contains the admission and the parameter fetch issue.
+
+The throughput figure runs from the first doorbell of the other contexts to the later of their two
+records. ``top_contain_throughput`` measures it twice, first with the other contexts alone (no job
+of context 0 or context 1) and then in the fault scenario, and both runs extract the same samples.
+The fault run may take at most 1 % more cycles than the run alone. Against the run alone, the fault
+run also carries the multiplies of context 0 up to the abort and the job of context 1, so the figure
+bounds the cost of the kill from above. A fault-free run in which context 0 keeps working would hand
+its remaining work back to the others as a gain, and could hide a slowdown that the kill causes.
+
+With the fault the other contexts take 1.5 % more cycles than alone, so the test fails. In one run
+outside the suite, with context 0 halted through ``HALT`` at the abort point instead of aborted,
+they took 13,222 cycles, against 13,111 in the fault run of the same script. Most of the excess
+over the run alone is therefore the work of context 0 up to the abort and the drain of its
+operations, which the check charges to the kill.
 
 Release beside fifteen contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1023,8 +1034,8 @@ longest bind wait of 29 cycles during the kill against 15 before, and fails ``ki
 other figures of that run were 437 cycles to ``kill_done``, 490 to the fault record and the same
 retire counts, because the queued MAU offers cover the stall. The change costs the release 54
 cycles. With it, ``top_contain_release`` measures 279 cycles from the abort to the waiting job's
-parameter fetch, and in ``top_contain_throughput`` the other contexts take 13,168 cycles with the
-fault against 13,475 without.
+parameter fetch, and the other contexts took 13,168 cycles with the fault against 13,475 in a
+fault-free run in which context 0 kept working.
 
 Shared twiddle fills and poisoned pages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1421,8 +1432,8 @@ A few figures from these runs:
 - a job over its quota gets its record 114 cycles after its doorbell while three jobs wait
   (``top_quota_wait``);
 - the pages of a context holding 1,904 of 2,048 pages are back in use 277 cycles after its abort
-  (``top_contain_release``), and the other contexts' work takes 13,475 cycles without a fault and
-  13,177 with one (``top_contain_throughput``).
+  (``top_contain_release``), and the other contexts' work takes 12,989 cycles alone and 13,178
+  with the fault (``top_contain_throughput``, over its 1 % limit).
 
 ``top_keyswitch_levels_65536`` has a ``full_size`` file and runs under ``make top-target`` with
 the two target tests. Its script generates in about 12 s, and its key memory image holds 50 MB. We

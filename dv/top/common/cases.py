@@ -277,30 +277,36 @@ def release_case(outdir, others, runs, chain, seed, compare_runs):
         victim.add(cmd.store(118, victim_out, logn))
         return victim.end(expect_code=code)
 
-    def other_job(ctx, number, inputs, outputs):
+    # Every phase extracts the same samples, so the phases differ only by the victim.
+    firsts = [[int(rng.integers(0, degree - 1)) for _ in range(runs)] for _ in work]
+
+    def other_job(ctx, number, inputs, outputs, starts):
         ctx.begin(number, params)
         ctx.add(cmd.load(4, inputs, logn, cnt=1, stride=limb))
-        for run in range(runs):
+        for run, first in enumerate(starts):
             masks = outputs + 3 * run * limb
-            first = int(rng.integers(0, degree - 1))
             ctx.add(cmd.sample_extract(4, 40, first, 2, masks, limb, masks + 2 * limb, pidx=0))
         return ctx.end()
 
-    peaks = None
+    # The first phase runs the other contexts alone, so the second phase, whose victim works up to
+    # its abort, is compared with a run that holds none of the victim's work at all.
+    victim_peak = None
     for phase, fault in ((0, False), (1, True)) if compare_runs else ((1, True),):
         base = 5 * phase
 
         # VICTIM HOLDS ITS PAGES
         # The others start once the victim's last limb is loaded, and its multiply chain must
         # outlast the register accesses up to the abort.
-        victim_run = victim_job(0x700 + phase, cmd.FAULT["ABORT"] if fault else None)
-        bench.line(f"watch write {marker:x} {marker + limb:x}")
-        victim.doorbell()
-        bench.line("mark 0 watch 200000")
+        if fault:
+            victim_run = victim_job(0x700 + phase, cmd.FAULT["ABORT"])
+            victim_peak = victim_run.peak
+            bench.line(f"watch write {marker:x} {marker + limb:x}")
+            victim.doorbell()
+            bench.line("mark 0 watch 200000")
 
         # OTHER CONTEXTS
-        jobs = [other_job(ctx, 0x710 + 16 * phase + ctx.index, inputs, outputs)
-                for ctx, inputs, outputs in work]
+        jobs = [other_job(ctx, 0x710 + 16 * phase + ctx.index, inputs, outputs, starts)
+                for (ctx, inputs, outputs), starts in zip(work, firsts)]
         for k, (ctx, _, _) in enumerate(work):
             ctx.doorbell()
             if k == 0:
@@ -308,42 +314,41 @@ def release_case(outdir, others, runs, chain, seed, compare_runs):
         for ctx, _, _ in work:
             bench.poll(ctx.reg("CTX_STATUS"), 0x7, b.STATE["RUN"])
 
-        # WAITING JOB
-        waiter.begin(0x780 + phase, params, peak=victim_run.peak)
-        waiter.add(cmd.load(0, victim_in, logn))
-        waiter.add(cmd.store(0, waiter_out, logn))
-        waiter_run = waiter.end()
-        bench.line(f"watch read {waiter_run.param_addr:x} {waiter_run.param_addr + b.BEAT_BYTES:x}")
-        waiter.doorbell()
-        bench.poll(waiter.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
-
-        # FAULT AND RELEASE
+        # WAITING JOB AND ABORT
         if fault:
+            waiter.begin(0x780 + phase, params, peak=victim_run.peak)
+            waiter.add(cmd.load(0, victim_in, logn))
+            waiter.add(cmd.store(0, waiter_out, logn))
+            waiter_run = waiter.end()
+            bench.line(f"watch read {waiter_run.param_addr:x} "
+                       f"{waiter_run.param_addr + b.BEAT_BYTES:x}")
+            waiter.doorbell()
+            bench.poll(waiter.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
+
             bench.write(victim.reg("ABORT"), 1)
             bench.line(f"mark {base + 2} write")
             bench.line(f"mark {base + 3} watch 20000")
             bench.line(f"figure page_release_cycles {base + 3} {base + 2} 5000")
             victim.wait_record(victim.fault_record(cmd.FAULT["ABORT"], victim_run), timeout=100000)
             victim.clear_fault()
-        else:
-            victim.wait_record(victim_run.record, timeout=100000)
-            bench.compare([(marker, limb), (victim_out, limb)])
 
         # OTHERS FINISH
         for k, ((ctx, _, _), job) in enumerate(zip(work, jobs)):
             ctx.wait_record(job.record, timeout=200000)
             bench.line(f"mark {base + 4} {'latest' if k else 'record'}")
         bench.line(f"span {12 + phase} {base + 4} {base + 1}")
-        waiter.wait_record(waiter_run.record, timeout=100000)
-        bench.compare([(outputs, 3 * runs * limb) for _, _, outputs in work] + [(waiter_out, limb)])
-        peaks = (victim_run.peak, [job.peak for job in jobs])
+        images = [(outputs, 3 * runs * limb) for _, _, outputs in work]
+        if fault:
+            waiter.wait_record(waiter_run.record, timeout=100000)
+            images.append((waiter_out, limb))
+        bench.compare(images)
+        other_peaks = [job.peak for job in jobs]
 
     if compare_runs:
-        bench.line("figure others_fault_free 12 -1 0")
+        bench.line("figure others_alone 12 -1 0")
         bench.line("ratio others_slowdown 13 12 1")
     bench.line("figure others_with_fault 13 -1 0")
     bench.save()
-    victim_peak, other_peaks = peaks
     print(f"victim peak {victim_peak} pages, {others} other contexts with peaks {other_peaks}, "
           f"{pages - victim_peak - sum(other_peaks)} pages spare")
 
