@@ -111,8 +111,10 @@ Testbench
 the AXI4-Lite host model, the data memory model, the key store model, the bus monitors, a cycle
 watchdog and the script interpreter. A test's top module instantiates the harness with its sizes and
 calls ``run``. Every bus model shares ``rst_n`` with the block. The checker ``lmf_top_chk`` is bound
-to ``lmf_top`` under Verilator. Any 16-lane build of the harness runs any 16-lane case directory with
-``+casedir=DIR``, and ``+test=NAME`` sets the name printed in the result line.
+to ``lmf_top`` under Verilator, and ``lmf_fifo_chk`` and ``lmf_skid_chk`` to every ``lmf_fifo`` and
+``lmf_skid`` inside it, as in the unit tests (``dv/top/common/sva.f``). Any 16-lane build of the
+harness runs any 16-lane case directory with ``+casedir=DIR``, and ``+test=NAME`` sets the name
+printed in the result line.
 
 Apart from the upset campaign below, faults are injected only at unit boundaries of the unit
 boundaries note, with ``force`` on nets of ``lmf_top`` for one cycle: the ``cpl_status`` of a unit's completion, one data bit of a unit's
@@ -763,8 +765,8 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - Verilator
    * - ``top_contain_throughput``
      - 16, 2,048
-     - the same scenario run without and then with the fault: the other contexts take at most 1 %
-       more cycles with the fault, results
+     - the other contexts of the same scenario alone and then with the fault: at most 1 % more
+       cycles with the fault, results
      - Verilator
    * - ``top_contain_release_busy``
      - 16, 2,048
@@ -973,10 +975,21 @@ are back.
 The release figure runs from the cycle in which the ``ABORT`` write takes effect at the host port to
 the address handshake of context 1's parameter block read. The specification has no free-page
 register, and admission is the first event at the ports that needs the pages, so the figure also
-contains the admission and the parameter fetch issue. The throughput figure runs from the first
-doorbell of the other contexts to the later of their two records, once with context 0 running to
-completion and once with the abort. Note that in the fault-free run context 0 still runs its
-multiplies while the others work.
+contains the admission and the parameter fetch issue.
+
+The throughput figure runs from the first doorbell of the other contexts to the later of their two
+records. ``top_contain_throughput`` measures it twice, first with the other contexts alone (no job
+of context 0 or context 1) and then in the fault scenario, and both runs extract the same samples.
+The fault run may take at most 1 % more cycles than the run alone. Against the run alone, the fault
+run also carries the multiplies of context 0 up to the abort and the job of context 1, so the figure
+bounds the cost of the kill from above. A fault-free run in which context 0 keeps working would hand
+its remaining work back to the others as a gain, and could hide a slowdown that the kill causes.
+
+With the fault the other contexts take 1.5 % more cycles than alone, so the test fails. In one run
+outside the suite, with context 0 halted through ``HALT`` at the abort point instead of aborted,
+they took 13,222 cycles, against 13,111 in the fault run of the same script. Most of the excess
+over the run alone is therefore the work of context 0 up to the abort and the drain of its
+operations, which the check charges to the kill.
 
 Release beside fifteen contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1091,8 +1104,8 @@ longest bind wait of 29 cycles during the kill against 15 before, and fails ``ki
 other figures of that run were 437 cycles to ``kill_done``, 490 to the fault record and the same
 retire counts, because the queued MAU offers cover the stall. The change costs the release 54
 cycles. With it, ``top_contain_release`` measures 279 cycles from the abort to the waiting job's
-parameter fetch, and in ``top_contain_throughput`` the other contexts take 13,168 cycles with the
-fault against 13,475 without.
+parameter fetch, and the other contexts took 13,168 cycles with the fault against 13,475 in a
+fault-free run in which context 0 kept working.
 
 Shared twiddle fills and poisoned pages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1519,8 +1532,8 @@ A few figures from these runs:
 - a job over its quota gets its record 114 cycles after its doorbell while three jobs wait
   (``top_quota_wait``);
 - the pages of a context holding 1,904 of 2,048 pages are back in use 277 cycles after its abort
-  (``top_contain_release``), and the other contexts' work takes 13,475 cycles without a fault and
-  13,177 with one (``top_contain_throughput``).
+  (``top_contain_release``), and the other contexts' work takes 12,989 cycles alone and 13,178
+  with the fault (``top_contain_throughput``, over its 1 % limit).
 
 ``top_keyswitch_levels_65536`` has a ``full_size`` file and runs under ``make top-target`` with
 the two target tests. Its script generates in about 12 s, and its key memory image holds 50 MB. We
@@ -1841,6 +1854,11 @@ Verilator's force logic in every test. We did not measure that cost against a bu
 injector. ``top_mixed_stream`` took 44 s of CPU for its 110,973 cycles on it. The RTL is
 unchanged. Registers are flipped by hierarchical assignment with the tasks of ``dv/upset/``, and the
 scratchpad code word is forced on a net for one cycle.
+
+A flip at the MAU result delay line changes the head entry of an ``lmf_fifo`` slice that may be
+held, so the injector also increments ``upsets`` in the ``lmf_fifo_chk`` of that slice. The
+checker then skips ``a_data_held`` for the one edge that samples the flipped entry. Its other
+assertions, and every assertion of the other FIFOs, stay armed.
 
 Sites
 ^^^^^
@@ -2374,8 +2392,51 @@ other build a few seconds, so the lint step lasts as long as the Verilator lint 
 rejects ``lmf_dma_store`` at 16 lanes (a shift by the whole width of its stage register), so the
 units are linted at full size.
 
-Elab starts ``lmf_top`` and then the permutation unit, the two longest builds, and the others run
-beside them.
+``make elab`` reads each file list at 16 lanes and each common module at its own default
+parameters, which are the shipped 256 lanes where a module has them. At 16 lanes a scratchpad row is
+one store beat and one word-fetch group, so three modules take branches that the shipped size does
+not, and ``lmf_top`` is read a second time at 32 lanes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - 16 lanes
+     - 32 and 256 lanes
+   * - ``lmf_dma_store``
+     - ``g_single``
+     - ``g_shift``
+   * - ``lmf_dma_land``
+     - ``g_fifo``
+     - ``g_register``
+   * - ``lmf_word_fetch``
+     - ``g_one``
+     - ``g_many``
+
+We listed every generate block that slang instantiates in ``lmf_top`` at 16, 32 and 256 lanes. The
+lists at 32 and 256 lanes are equal, and the one at 16 lanes differs only in the rows above. The
+units are not read at 32 lanes on their own, because the 32-lane read of the whole block takes every
+branch that they hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - lanes read
+   * - ``lmf_top`` (``rtl/lmf.f``)
+     - 32 and 16
+   * - the unit file lists (``rtl/*/*.f``)
+     - 16
+   * - the common modules (``rtl/common/lmf_*.v``)
+     - their defaults
+
+Elab starts the two reads of ``lmf_top`` and then the permutation unit, the longest builds, and the
+others run beside them. Read alone on the shared host, the 32-lane read of ``lmf_top`` took 261 CPU s
+(251 s user) and 2.7 GB resident at its peak. A whole ``make elab`` with ``JOBS=2`` on that host,
+at a load average of 14 to 24 from other jobs, passed every build in 48 minutes of wall time and
+1,614 CPU s, with 4.7 GB resident while the two reads of ``lmf_top`` overlapped. These figures are
+inflated by the load and have not been measured on an idle two-core host. The added read is about
+as long as the 16-lane one, so it adds about half its CPU time to the step on two cores.
 
 CI time
 ~~~~~~~
@@ -2623,6 +2684,7 @@ Any other point is named by the two instances above its checker, counted from th
        fails again; a dispatch held, a context out of window credit, a job waiting for admission and
        32 key bursts open; the corner cases below
    * - ``lmf_fifo_chk``, ``lmf_skid_chk``, every ``lmf_fifo`` and ``lmf_skid``, in the unit tests
+       and the top-level tests
      - full, and empty again after being full
    * - the unit checkers (``lmf_key_top_chk``, ``lmf_dma_top_chk`` and others)
      - their own points, such as every key ID in use or a kill with data bursts open
@@ -2769,9 +2831,9 @@ difference. The lines still uncovered are nine in the context state machine
 gadget word as a scalar), the memory manager's free pool and the NTT sequencer (a poisoned
 twiddle beat). ``build/coverage/uncovered.txt`` lists them.
 
-Of the 240 cover points, 193 were hit. The FIFO checkers are bound in the unit tests only, because
-the upset campaigns flip lane registers whose values reach a FIFO while its head is held, which
-fails the checker's held-data assertion. The 47 points never hit are:
+Of the 240 cover points, 193 were hit. In that run the FIFO and skid checkers were bound in the
+unit tests only, and their points at the top have not been counted since. The 47 points never hit
+are:
 
 - ``c_cmd_fault_ctrl_ecc``, ``c_mmu_fault_ctrl_ecc`` and ``c_kill_ctrl_ecc`` of
   ``lmf_top_cover_chk``: no top-level test makes a double error in a control RAM (the ``mmu`` and
