@@ -237,7 +237,7 @@ def containment_case(outdir, cause, seed):
 RELEASE_VICTIM, RELEASE_WAITER = 0, 1
 
 
-def release_case(outdir, others, runs, chain, seed, compare_runs):
+def release_case(outdir, others, runs, chain, seed, compare_runs, baseline="victim"):
     lanes, pages, degree, logn = 16, 2048, 1024, 10
     limb = 4 * degree
     bench = b.Bench(outdir, lanes, pages, seed=seed)
@@ -288,17 +288,18 @@ def release_case(outdir, others, runs, chain, seed, compare_runs):
             ctx.add(cmd.sample_extract(4, 40, first, 2, masks, limb, masks + 2 * limb, pidx=0))
         return ctx.end()
 
-    # The first phase runs the other contexts alone, so the second phase, whose victim works up to
-    # its abort, is compared with a run that holds none of the victim's work at all.
+    # The fault-free phase runs the victim's whole job beside the others (baseline "victim"), or the
+    # other contexts alone (baseline "alone"), which holds none of the victim's work at all.
     victim_peak = None
     for phase, fault in ((0, False), (1, True)) if compare_runs else ((1, True),):
         base = 5 * phase
+        victim_works = fault or baseline == "victim"
 
         # VICTIM HOLDS ITS PAGES
         # The others start once the victim's last limb is loaded, and its multiply chain must
         # outlast the register accesses up to the abort.
-        if fault:
-            victim_run = victim_job(0x700 + phase, cmd.FAULT["ABORT"])
+        if victim_works:
+            victim_run = victim_job(0x700 + phase, cmd.FAULT["ABORT"] if fault else None)
             victim_peak = victim_run.peak
             bench.line(f"watch write {marker:x} {marker + limb:x}")
             victim.doorbell()
@@ -315,7 +316,7 @@ def release_case(outdir, others, runs, chain, seed, compare_runs):
             bench.poll(ctx.reg("CTX_STATUS"), 0x7, b.STATE["RUN"])
 
         # WAITING JOB AND ABORT
-        if fault:
+        if victim_works:
             waiter.begin(0x780 + phase, params, peak=victim_run.peak)
             waiter.add(cmd.load(0, victim_in, logn))
             waiter.add(cmd.store(0, waiter_out, logn))
@@ -324,13 +325,16 @@ def release_case(outdir, others, runs, chain, seed, compare_runs):
                        f"{waiter_run.param_addr + b.BEAT_BYTES:x}")
             waiter.doorbell()
             bench.poll(waiter.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
-
+        if fault:
             bench.write(victim.reg("ABORT"), 1)
             bench.line(f"mark {base + 2} write")
             bench.line(f"mark {base + 3} watch 20000")
             bench.line(f"figure page_release_cycles {base + 3} {base + 2} 5000")
             victim.wait_record(victim.fault_record(cmd.FAULT["ABORT"], victim_run), timeout=100000)
             victim.clear_fault()
+        elif victim_works:
+            victim.wait_record(victim_run.record, timeout=100000)
+            bench.compare([(marker, limb), (victim_out, limb)])
 
         # OTHERS FINISH
         for k, ((ctx, _, _), job) in enumerate(zip(work, jobs)):
@@ -338,14 +342,14 @@ def release_case(outdir, others, runs, chain, seed, compare_runs):
             bench.line(f"mark {base + 4} {'latest' if k else 'record'}")
         bench.line(f"span {12 + phase} {base + 4} {base + 1}")
         images = [(outputs, 3 * runs * limb) for _, _, outputs in work]
-        if fault:
+        if victim_works:
             waiter.wait_record(waiter_run.record, timeout=100000)
             images.append((waiter_out, limb))
         bench.compare(images)
         other_peaks = [job.peak for job in jobs]
 
     if compare_runs:
-        bench.line("figure others_alone 12 -1 0")
+        bench.line(f"figure {'others_alone' if baseline == 'alone' else 'others_fault_free'} 12 -1 0")
         bench.line("ratio others_slowdown 13 12 1")
     bench.line("figure others_with_fault 13 -1 0")
     bench.save()
