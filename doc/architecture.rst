@@ -127,12 +127,20 @@ Faults and containment
    * - watchdog expiry, bad descriptor, host abort
      - context fault with its own code
 
-The reliability unit sequences a context kill: the context stops fetching, the expander and scoreboard
-drop its queued work, every unit stops the context's operation at its next row and acknowledges, the DMA
-and streamer let the context's bursts drain (write responses included) with read data discarded, and the
-memory manager returns the context's pages a block of 8 per cycle. The completion record with the fault
-code is written only after every burst of the context has drained, so no late write of a dead job can
-land in a buffer the host has handed on.
+The reliability unit sequences a context kill. The context stops fetching, the expander and
+scoreboard drop its queued work, and every unit stops the context's operation at its next row and
+acknowledges. The DMA and the streamer complete the context's operations as aborted once only bursts
+on the bus are left, mark those bursts discard and acknowledge without waiting for them. The memory
+manager then returns the context's pages a block of 8 per cycle. A kill therefore never waits for
+memory, and the kills of several contexts follow one another within tens of cycles each.
+
+The bursts drain afterwards with read data discarded. The DMA and the streamer show each context that
+still has a burst out in ``ctx_bursts``, and the context manager writes the fault record only once
+the context's own bit has cleared, so no late write of a dead job can land in a buffer the host has
+handed on. A fault reaches the context manager through ``fault_wait`` two cycles after its report,
+before its kill starts. From then on the context takes no descriptor, and a JOB_END that retires
+gives no OK record, so the faulted job ends with the fault record and the fault cannot reach the
+context's next job.
 
 Constants and poison
 --------------------
@@ -1621,7 +1629,7 @@ SECDED on the buffers and residues formed or checked at the scratchpad side.
 
 The unit ports are those of the unit boundaries note (issue and completion, translation port
 ``XLT_P_DMA``, scratchpad ports ``SPM_P_DMA_RD`` and ``SPM_P_DMA_WR``, ring port, kill) and the
-``m_axi_data_*`` master of the interface specification. One output is added.
+``m_axi_data_*`` master of the interface specification. Two outputs are added.
 
 .. list-table::
    :header-rows: 1
@@ -1635,6 +1643,11 @@ The unit ports are those of the unit boundaries note (issue and completion, tran
      - 1
      - registered, no operation or ring request is held, no burst is in flight and no write burst
        is open; it feeds ``STATUS.IDLE``
+   * - ``ctx_bursts``
+     - out
+     - ``CTXS``
+     - bit c is high while context c has an operation not yet completed, a data burst on the bus, or
+       a ring request or response in the ring port
 
 Chunks
 ~~~~~~
@@ -1757,7 +1770,8 @@ Every data ID has an entry with the row buffer, the owning operation, the beat p
 number of bursts still open and an error flag. Every row buffer of a load has a tag with the
 owning operation and the pages and first bank of its rows. The context of a burst is the context
 of its operation, whose table entry stays allocated until the last burst of the operation has
-drained, so a kill can always find what is still in flight.
+drained, even when the operation has completed under a kill. Late beats therefore always find their
+operation and its discard mark.
 
 Each ring ID has a slot with the requesting context and kind.
 
@@ -1835,11 +1849,19 @@ operation of that context accepted during the kill is marked at once.
 - Rows already offered to the scratchpad stay offered until taken. No row is offered for a killed
   operation after that.
 
-``kill_ack`` is formed in a register from three conditions: no operation of ``kill_ctx`` is held,
-no ring request of it is waiting and no ring burst of it is in flight. An operation is held until
-its last burst has drained, write responses included, so the acknowledge always follows the last
-write response of the context. The registered answer counts only while ``kill_valid`` is still
-high with the same ``kill_ctx``.
+The operation table counts, per operation, the chunks it has started and not finished and, among
+them, the chunks that hold an ID. A killed operation completes ``ST_ABORTED`` as soon as every chunk
+it has left holds an ID, that is once nothing of it is left in the planner, the staging, the row
+drain or the scratchpad port. One the planner has already taken must also have been ended by the
+planner, because its translation requests carry the window tag. One the planner has not reached
+completes at once, and when the planner reaches it later it starts no translation walk. The entry
+then stays in the table, with no further completion, until its last burst has drained.
+
+``kill_ack`` is formed in a register from two conditions: every operation of ``kill_ctx`` has
+completed and no ring request of it waits for its address handshake. Bursts on the bus are not
+waited for. They are shown in ``ctx_bursts`` until they drain, write responses included, and the
+context manager holds the fault record until the context's bit is low. The registered answer
+counts only while ``kill_valid`` is still high with the same ``kill_ctx``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1856,7 +1878,8 @@ Requests that meet
    * - kill while a store chunk of the context is staged
      - the chunk is dropped without a burst, its buffer is freed, status ``ST_ABORTED``
    * - kill against a store burst whose address is queued or accepted
-     - the burst is sent whole and the acknowledge waits for its write response
+     - the burst is sent whole, the store completes ``ST_ABORTED`` without waiting for it, and
+       ``ctx_bursts`` stays high until its write response
    * - error response and kill on one operation
      - the burst drains, the operation completes ``ST_ABORTED``
    * - error responses on bursts of two contexts
@@ -1868,7 +1891,11 @@ Requests that meet
    * - load and store of the same host bytes held together
      - order is free; software orders them with a fence
    * - a ring request of a context being killed
-     - it is served, and the acknowledge waits for its response
+     - it is served, the acknowledge waits only for its address handshake, and ``ctx_bursts``
+       stays high until its response has been passed on
+   * - kill while memory holds reads of the context
+     - the load completes ``ST_ABORTED`` and the kill is acknowledged within a few cycles, other
+       contexts' operations proceed, and ``ctx_bursts`` falls after the last held beat
    * - reset with bursts in flight
      - all state is lost; the memory side must be reset too (interface specification, Reset)
 
@@ -1932,7 +1959,9 @@ Verification
        and ring reads and records in parallel; SLVERR on a read and a write burst and DECERR on a
        read burst of three contexts, with clean loads and stores of two more alongside; a
        poisoned store word; a kill with loads and stores in flight and slow
-       write responses; a translation error; reset in mid-traffic and an operation in the first
+       write responses; a kill while memory holds the context's reads for 6,000 cycles, with
+       another context's load and store run to completion before they return (acknowledged in
+       4 cycles, at most 200 allowed); a translation error; reset in mid-traffic and an operation in the first
        cycle after reset; four loads and four stores with ring traffic, 8 cycles of latency and
        scratchpad writes granted one cycle in ten. Read data and write responses must be taken
        on the cycle they are offered throughout.
@@ -1949,6 +1978,9 @@ Verification
 Expected values come from the testbench itself: host memory and the scratchpad model are compared
 word by word after every clean operation, and every write to the scratchpad model is checked for
 its residue and for a page that some operation holds.
+
+The testbench also checks in every cycle that ``ctx_bursts`` is high for every context with a
+burst on the bus, and that it is low once the DMA is idle.
 
 The checkers in ``dv/sva`` cover the five AXI channels (handshake hold, burst shape, 4 KB
 boundary, write strobes, ``WLAST``, IDs, at most 32 data and 4 ring bursts, no ID reused while in
@@ -1980,7 +2012,7 @@ holds them, so the next transform with the same table needs no fetch.
 
 The unit ports are those of the unit boundaries note (issue and completion, translation port
 ``XLT_P_KEY``, scratchpad port ``SPM_P_KEY_WR``, twiddle service on the slave side, register bus,
-kill) and the ``m_axi_key_*`` master of the interface specification. One output is added.
+kill) and the ``m_axi_key_*`` master of the interface specification. Two outputs are added.
 
 .. list-table::
    :header-rows: 1
@@ -1994,6 +2026,10 @@ kill) and the ``m_axi_key_*`` master of the interface specification. One output 
      - 1
      - registered, no operation or twiddle request is held and no burst is in flight; it feeds
        ``STATUS.IDLE``
+   * - ``ctx_bursts``
+     - out
+     - ``CTXS``
+     - bit c is high while context c has a KEY_LOAD not yet completed or a key burst on the bus
 
 The streamer decodes ``TW_INVAL`` (0x0200) on the register bus. A write with bit 0 set is applied
 in the cycle of ``reg_wr_valid``. ``reg_rdata`` is always zero, because the register is write
@@ -2155,9 +2191,12 @@ A fill belongs to its slot, not to a context. It is neither counted against the 
 waited for, and it completes as long as some other context is still bound to it. A fill with no
 context left is abandoned as above.
 
-``kill_ack`` is formed in a register. It is high when no operation of ``kill_ctx`` is held, which
-includes every key burst of the context, and no twiddle request of the context is held. It counts
-only while ``kill_valid`` is still high with the same ``kill_ctx``.
+A killed KEY_LOAD completes ``ST_ABORTED`` once only its bursts on the bus are left, by the rule of
+the shared operation table (data DMA, Kill), and its entry stays until they drain. ``kill_ack`` is
+formed in a register. It is high when every operation of ``kill_ctx`` has completed and no twiddle
+request of the context is held. Key bursts still on the bus are shown in ``ctx_bursts`` until they
+drain, and are not waited for. The answer counts only while ``kill_valid`` is still high with the
+same ``kill_ctx``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2193,7 +2232,8 @@ Requests that meet
    * - release by one of two contexts bound to a fill, then a kill of the other
      - the set is empty at the kill, so the fill is abandoned as for the only bound context
    * - a key load and a table fill of one context when the context is killed
-     - the key bursts drain before ``kill_ack``; the fill follows the two rows above
+     - the key load completes ``ST_ABORTED`` and the kill is acknowledged without waiting for its
+       bursts, which stay in ``ctx_bursts`` until they drain; the fill follows the two rows above
    * - reset
      - every slot is FREE with no tag, binding or error
 
@@ -2235,8 +2275,11 @@ the NTT side of the twiddle service, the scratchpad write port and the translati
    * - shared fill released by one context, then the other context killed before its release
      - no rise of ``tw_slot_ready``, the fill drains, and the next request fetches again
    * - kill with key bursts in flight
-     - ``ST_ABORTED``, acknowledge only with no key burst of the context in flight, the other
+     - ``ST_ABORTED``, ``ctx_bursts`` high while a key burst of the context is in flight, the other
        context's load clean
+   * - kill while memory holds the context's key reads for 6,000 cycles
+     - acknowledged in 4 cycles (at most 200 allowed), another context's key load clean before the
+       held reads return, ``ctx_bursts`` low once they have
    * - SLVERR on a fill shared by two contexts
      - ``tw_slot_err`` seen by both, cleared by the slot's next fill
    * - two bits flipped in a twiddle slot word and in a key store word
@@ -3018,6 +3061,10 @@ Widths in capitals are the ``LMF_`` macros of the shared include. The unit has n
      - out
      - 1
      - pulse to the context manager, with ``kill_ctx`` still naming the context
+   * - ``fault_wait``
+     - out
+     - ``CTXS``
+     - to the context manager, bit c high while context c is queued or being killed
 
 The completion taps use the scoreboard port order, and the acknowledges a fixed unit order. Both are
 macros of ``lmf_rel_defs.vh`` (``LMF_REL_CPL_*`` and ``LMF_REL_KU_*``, with
@@ -3085,7 +3132,15 @@ The handshake runs as follows:
 
 With every acknowledge already high, a fault reaches ``kill_done`` five cycles after it is reported.
 A kill takes as long as the slowest unit's acknowledge, and the kills of several contexts are served
-one after the other, so the last of 16 contexts faulted together waits for 15 full kills.
+one after the other, so the last of 16 contexts faulted together waits for 15 full kills. No unit's
+acknowledge waits for memory, because the DMA and the streamer leave the context's bursts to drain
+after the kill, so a kill lasts as long as the slowest unit takes to stop its operation and the
+memory manager takes to release the context's pages.
+
+``fault_wait[c]`` is high from the second cycle after the report that queues context c until the
+cycle of its ``kill_done``, that is while ``down`` is set and the kill has not ended. The context
+manager stops the context with it, so a fault that waits behind other kills still reaches its own
+job first.
 
 A ``FAULT_CLEAR`` before ``kill_done`` is ignored by the unit, as it is by the context manager. A
 clear written after ``kill_done`` but before the context manager has written the fault record
@@ -3252,7 +3307,8 @@ The test ``dv/unit/rel`` drives the unit from models of the reporting units, of 
 to 60 cycles per unit and kill, a unit dropping its acknowledge again in 20 % of kills, and
 acknowledges left high for a cycle after the kill). A reference model in the testbench, written from
 this note, checks in every cycle that each kill starts, holds and ends on the cycle given above with
-the right context and code, and checks every register read against the expected log and counters.
+the right context and code, that ``fault_wait`` follows the rule above, and checks every register
+read against the expected log and counters.
 The bound checkers ``lmf_rel_top_chk`` (handshake, one kill per clear, owner lookups, read data,
 reset), ``lmf_rel_kill_chk`` (queue invariants, progress), ``lmf_rel_wdog_chk`` and ``lmf_fifo_chk``
 run under Verilator.

@@ -143,9 +143,10 @@ from an independent review. Where the covering test has not landed or fails, the
      - high
      - The fault completion record, its interrupt and fault clear wait until every burst of the context
        has drained, write responses included. Pages may be freed earlier.
-     - Context manager held-record test (``dv/unit/ctx``) and the DMA kill test, whose acknowledge
-       waits for the last write response (``dv/unit/dma``). At the top, ``top_abort`` and the
-       ``top_contain_*`` tests check that no burst of the context is open at its record.
+     - Context manager held-record tests (``dv/unit/ctx``), and the DMA and streamer kill tests,
+       whose burst status stays high until the last write response or held read (``dv/unit/dma``,
+       ``dv/unit/key``). At the top, ``top_abort`` and the ``top_contain_*`` tests check that no
+       burst of the context is open at its record.
    * - R2-4
      - An upset clears an adder's correction bit, leaving q + 5. The residue predicted from the same bit
        matches, so the non-canonical word is committed.

@@ -1046,6 +1046,17 @@ The fault record, its interrupt and the acceptance of ``FAULT_CLEAR`` are held u
 pages were freed earlier. From the record on, no write of the dead job reaches host memory. Software
 rings the doorbell for new work only after the clear.
 
+Steps 1 to 3 never wait for bursts on the bus, the context's own or another's. Only the record of
+step 4 waits, and only for the bursts of its own context. When several contexts fault together, the
+pages and reservation of each return within 5,000 cycles of its own fault, however long memory holds
+any of their bursts, and the other contexts keep their throughput.
+
+A fault reaches its context in the cycle after an ``ABORT`` write, and in the second cycle after any
+other fault is reported to the reliability unit (for a watchdog, the cycle in which the count
+reaches ``WDOG_BUDGET``). From then on the context reads KILL, takes no further descriptor or
+JOB_BEGIN, and gives no OK record for a JOB_END that retires. The job that faulted therefore gets the
+fault record alone, and the fault can never reach the next job of the context.
+
 A write of 1 to ``ABORT`` runs the same sequence with ``LMF_FAULT_ABORT``. It is accepted in states IDLE
 to END and SKIP, also with no job, and ignored in KILL and FAULTED. Each accepted abort gives exactly one
 fault record.
@@ -1128,14 +1139,16 @@ Requests that meet
    * - doorbell written during KILL or FAULTED
      - ``RING_TAIL`` takes the value, nothing is fetched, and the descriptors are dropped by the fault
        clear
-   * - abort of a job whose JOB_END retires before the abort reaches the context, or in the same
-       cycle
+   * - abort of a job whose JOB_END retires before the abort reaches the context
      - the job completes with an OK record, then the abort gives a fault record
-   * - abort of a job whose JOB_END has not retired
+   * - abort of a job whose JOB_END has not retired when the abort reaches the context
      - one fault record with ``LMF_FAULT_ABORT``, no OK record
    * - fault against JOB_END
-     - as for an abort: an OK record first if JOB_END retired before the fault reached the context or
-       in the same cycle, otherwise only the fault record
+     - as for an abort: an OK record first if JOB_END retired before the fault reached the context,
+       otherwise only the fault record
+   * - faults of several contexts together, or a fault while another context's bursts drain
+     - each context's pages return within 5,000 cycles of its own fault, and each record waits for
+       the bursts of its own context only
    * - abort during KILL or FAULTED
      - ignored
    * - abort of a job waiting in the admission queue

@@ -799,17 +799,28 @@ sequenced by the reliability unit. It holds ``kill_valid`` and ``kill_ctx`` unti
      - each unit to rel
      - 1
      - level, the unit holds no work of ``kill_ctx``: queued work dropped, the running operation
-       stopped at its next row and completed as ``ST_ABORTED``; for the DMA and the streamer, every
-       burst of the context has drained, write responses included
+       stopped at its next row and completed as ``ST_ABORTED``; the DMA and the streamer do not wait
+       for the context's bursts on the bus, which drain afterwards with their data discarded
    * - ``kill_done``
      - rel to ctx
      - 1
-     - pulse, every unit acknowledged and the memory manager released every page of the context, so the
-       fault completion record may be written
+     - pulse, every unit acknowledged and the memory manager released every page of the context
+   * - ``fault_wait``
+     - rel to ctx
+     - ``CTXS``
+     - level per context, its fault is queued or its kill is running; the context takes no
+       descriptor, and a JOB_END that retires gives no OK record
+   * - ``ctx_bursts``
+     - dma and key to ctx
+     - ``CTXS``
+     - level per context, an operation of the context not yet completed or a burst of it still on
+       the bus; the two units' vectors are ORed at the top
 
 ``kill_valid`` is low two cycles after the first cycle in which every ``kill_ack`` is high, and
 ``kill_done`` is asserted in the first cycle in which it is low. Kills are started one at a time in the order the
-faults arrived, so a faulted context waits behind at most 15 other kills.
+faults arrived, so a faulted context waits behind at most 15 other kills, none of which waits for
+memory. The context manager writes the fault record after ``kill_done`` and once the context's bit of
+``ctx_bursts`` is low.
 
 The memory manager sweeps a killed context one handle per step of its control pipeline, 256 steps in
 all. A job release sweep that is already running finishes first, so a kill waits behind at most one

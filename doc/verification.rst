@@ -3050,23 +3050,27 @@ to the unit's registers. They are proved along with the properties, so they add 
      - 3 s
    * - Kills start only for waiting contexts and in the order their faults arrived, ties in context
        order, so a faulted context waits behind at most 15 other kills. The harness picks the two
-       contexts as free constants.
+       contexts as free constants. ``fault_wait`` is high exactly from the cycle after a context is
+       queued until its ``kill_done``, and always for the context under kill.
      - ``lmf_rel_kill``
      - 16 contexts, 5 event inputs, 10 units
      - smtbmc yices, k-induction
      - unbounded (depth 1)
      - proved
-     - 237 s
-   * - An operation completes only when it is marked issued and none of its chunks is open. A kill is
-       never acknowledged while an operation of the context is in the table, and such an operation
-       completes as aborted.
+     - 266 s
+   * - An operation completes once, when it is marked issued and none of its chunks is open, or,
+       once killed, when every open chunk holds a burst on the bus and the planner has ended it or
+       never taken it. Its entry is freed only after it has completed and every chunk has finished.
+       A kill is acknowledged only when every operation of the context has completed, such an
+       operation completes as aborted, and ``ctx_bursts`` is high for every context with an
+       operation not completed or a burst on the bus.
      - ``lmf_dma_ops`` (DMA and streamer)
-     - 4 operations, 4 done sources as in the DMA and 2 as in the streamer (``dma_drain``,
-       ``key_drain``)
+     - 4 operations, 4 done sources and 2 bus end sources as in the DMA, 2 and 1 as in the streamer
+       (``dma_drain``, ``key_drain``)
      - smtbmc yices, k-induction
      - unbounded (depth 2)
      - proved
-     - 1 s and 2 s
+     - 8 s and 8 s
    * - A waiting sweep step is passed by at most four bind or retire steps, and is taken in the first
        cycle after them in which the pipeline has room for a window step.
      - ``lmf_mmu_ctl``, queue outputs cut
@@ -3111,7 +3115,9 @@ to the unit's registers. They are proved along with the properties, so they add 
      - 1 s
 
 The times are from ``taskset -c 0,1 make formal JOBS=2`` on a clean clone of the branch, which took
-237 s in all while other jobs shared the machine. The kill order proof sets the total, and the other
+237 s in all while other jobs shared the machine, except those of the kill order and the operation
+table, which come from ``dv/formal/run.sh`` with two jobs after the kill no longer waited for
+bursts. The kill order proof sets the total, and the other
 nine finish beside it on the second core. A second run with ``key_drain`` added, on a busier machine,
 took 339 s, with 338 s for the kill order proof and 159 s for the pool proof. An earlier run of the eight proofs without it and without
 the operation table took 62 s. The bounded pool proof is the longest of those. A cover run of the same harness, outside the
@@ -3136,7 +3142,8 @@ The same rules run as concurrent SVA in the bound checkers:
        ``a_busy_by_alloc``, ``a_freed_by_end``
      - ``dma``, ``dma_rate``, ``key``
    * - ``lmf_dma_ops_chk``
-     - ``a_kill_ack``, ``a_finish_drained``, ``a_killed_aborted``
+     - ``a_kill_ack``, ``a_finish_drained``, ``a_killed_aborted``, ``a_bus_within``,
+       ``a_release_drained``
      - ``dma``, ``dma_rate``, ``key``
    * - ``lmf_rel_kill_chk``
      - ``a_done_after_ack``, ``a_done_only_after_ack``, ``a_start_oldest``, ``a_kill_within_fifteen``
@@ -3168,9 +3175,11 @@ they come. The kill sweep bound in the unit boundaries note comes from this proo
 
 These were not proved:
 
-- That a killed context's bursts do drain. The ID table and the operation table are proved to hold
-  the acknowledge until they have, but their return depends on the AXI slave, and the drain is
-  covered by ``top_abort_key`` and the ``top_contain_*`` tests.
+- That a killed context's bursts do drain. The operation table is proved to keep them in
+  ``ctx_bursts`` until they have, but their return depends on the AXI slave, and the drain is
+  covered by ``top_abort_key``, the ``top_contain_*`` tests and the held reads of the ``dma`` and
+  ``key`` unit tests. That the context manager holds the record on ``ctx_bursts`` is checked in the
+  ``ctx`` unit test only.
 - A cycle bound from a kill to every unit's acknowledge. Only the memory manager's sweep and the
   reliability unit's handshake are proved, and both bounds are in steps and acknowledges, not in
   cycles, because the release engine and the units' aborts set the rest.

@@ -320,6 +320,9 @@ module lmf_top #(
   wire [       `LMF_FAULT_W-1:0] kill_code;
   wire                           kill_done;
   wire [`LMF_REL_KILL_UNITS-1:0] kill_ack_units;
+  wire [          `LMF_CTXS-1:0] fault_wait;
+  wire [          `LMF_CTXS-1:0] dma_ctx_bursts;
+  wire [          `LMF_CTXS-1:0] key_ctx_bursts;
 
   wire                           ctx_flt_valid;
   wire [         `LMF_CTX_W-1:0] ctx_flt_ctx;
@@ -451,6 +454,8 @@ module lmf_top #(
       .kill_code     (kill_code),
       .kill_ack      (kill_ack_units[`LMF_REL_KU_CTX]),
       .kill_done     (kill_done),
+      .fault_wait    (fault_wait),
+      .unit_bursts   (dma_ctx_bursts | key_ctx_bursts),
       .flt_valid     (ctx_flt_valid),
       .flt_ctx       (ctx_flt_ctx),
       .flt_code      (ctx_flt_code),
@@ -759,6 +764,7 @@ module lmf_top #(
       .kill_valid        (kill_valid),
       .kill_ctx          (kill_ctx),
       .kill_ack          (kill_ack_units[`LMF_REL_KU_DMA]),
+      .ctx_bursts        (dma_ctx_bursts),
       .dma_idle          (dma_idle)
   );
 
@@ -838,6 +844,7 @@ module lmf_top #(
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
       .kill_ack         (kill_ack_units[`LMF_REL_KU_KEY]),
+      .ctx_bursts       (key_ctx_bursts),
       .key_idle         (key_idle)
   );
 
@@ -1112,7 +1119,8 @@ module lmf_top #(
       .kill_ctx(kill_ctx),
       .kill_code(kill_code),
       .kill_ack_units(kill_ack_units),
-      .kill_done(kill_done)
+      .kill_done(kill_done),
+      .fault_wait(fault_wait)
   );
 
 endmodule

@@ -25,6 +25,7 @@ module lmf_rel_kill_formal #(
   wire [CTX_W-1:0] kill_ctx;
   wire [      7:0] kill_code;
   wire             kill_done;
+  wire [ CTXS-1:0] fault_wait;
 
   lmf_rel_kill #(
       .EVENTS(EVENTS)
@@ -41,7 +42,8 @@ module lmf_rel_kill_formal #(
       .kill_ctx      (kill_ctx),
       .kill_code     (kill_code),
       .kill_ack_units(kill_ack_units),
-      .kill_done     (kill_done)
+      .kill_done     (kill_done),
+      .fault_wait    (fault_wait)
   );
 
   // RESET
@@ -188,11 +190,16 @@ module lmf_rel_kill_formal #(
   end
 
 `ifdef KILL_ORDER
-  // Kills start only for waiting contexts and in the order their faults arrived.
+  // Kills start only for waiting contexts and in the order their faults arrived. A context shows
+  // fault_wait from the cycle after its first fault until its kill_done, its kill included.
   always @* begin
     if (started && rst_n) begin
       assert (!kill_rise || waiting[kill_ctx]);
       if (ahead) assert (!(kill_rise && (kill_ctx == second)));
+      for (c = 0; c < CTXS; c = c + 1) begin
+        assert (fault_wait[c] == (down[c] && !dead[c] && !(kill_done && (kill_ctx == c))));
+      end
+      if (kill_valid) assert (fault_wait[kill_ctx]);
     end
   end
 `endif

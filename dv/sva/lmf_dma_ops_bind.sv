@@ -15,10 +15,19 @@ bind lmf_dma_ops lmf_dma_ops_chk #(
     .cpl_valid(cpl_valid),
     .kill_valid(kill_valid),
     .kill_ack(kill_ack),
-    .ctx_held        ((valid_reg[0] && ctx_reg[0] == kill_ctx) || (valid_reg[1] && ctx_reg[1] == kill_ctx)
-                      || (valid_reg[2] && ctx_reg[2] == kill_ctx) || (valid_reg[3] && ctx_reg[3] == kill_ctx)),
+    .ctx_held        (|(valid_reg & ~reported_reg & {ctx_reg[3] == kill_ctx, ctx_reg[2] == kill_ctx,
+                                                      ctx_reg[1] == kill_ctx, ctx_reg[0] == kill_ctx})),
     .finish_any(finish_any),
-    .finish_drained(issued_reg[finish_op] && (count_reg[finish_op] == '0)),
+    .finish_drained((issued_reg[finish_op] && (count_reg[finish_op] == '0)) ||
+                    (killed_reg[finish_op] && (issued_reg[finish_op] || !started_reg[finish_op]) &&
+                     (count_reg[finish_op] == bus_reg[finish_op]))),
     .finish_killed(killed_reg[finish_op]),
-    .finish_status(finish_status)
+    .finish_status(finish_status),
+    .release_entry(release_entry),
+    .release_drained({issued_reg[3] && count_reg[3] == '0 && (reported_reg[3] || finish_op == 2'd3),
+                      issued_reg[2] && count_reg[2] == '0 && (reported_reg[2] || finish_op == 2'd2),
+                      issued_reg[1] && count_reg[1] == '0 && (reported_reg[1] || finish_op == 2'd1),
+                      issued_reg[0] && count_reg[0] == '0 && (reported_reg[0] || finish_op == 2'd0)}),
+    .bus_within({!valid_reg[3] || bus_reg[3] <= count_reg[3], !valid_reg[2] || bus_reg[2] <= count_reg[2],
+                 !valid_reg[1] || bus_reg[1] <= count_reg[1], !valid_reg[0] || bus_reg[0] <= count_reg[0]})
 );

@@ -19,7 +19,10 @@ module lmf_dma_ops_chk #(
     input logic                      finish_any,
     input logic                      finish_drained,
     input logic                      finish_killed,
-    input logic [               2:0] finish_status
+    input logic [               2:0] finish_status,
+    input logic [               3:0] release_entry,
+    input logic [               3:0] release_drained,
+    input logic [               3:0] bus_within
 );
 
   a_accept_free :
@@ -33,7 +36,13 @@ module lmf_dma_ops_chk #(
   else $error("issue end for a free entry");
   a_kill_ack :
   assert property (@(posedge clk) disable iff (!rst_n) kill_ack |-> kill_valid && !ctx_held)
-  else $error("kill acknowledged while an operation of the context is held");
+  else $error("kill acknowledged while an operation of the context has not completed");
+  a_bus_within :
+  assert property (@(posedge clk) disable iff (!rst_n) &bus_within)
+  else $error("more chunks on the bus than open");
+  a_release_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_entry & ~release_drained) == 4'b0000)
+  else $error("entry freed with chunks still open or before its completion");
 
   genvar source;
   generate
@@ -51,8 +60,9 @@ module lmf_dma_ops_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) cpl_valid ##1 cpl_valid);
 
   // DRAIN
-  // An operation completes only after it is planned and every chunk it started has finished, and one
-  // of a killed context completes as aborted.
+  // An operation completes only after it is planned and every chunk it started has finished, or,
+  // once killed, when only its bursts on the bus are left, and one of a killed context completes
+  // as aborted.
   a_finish_drained :
   assert property (@(posedge clk) disable iff (!rst_n) finish_any |-> finish_drained)
   else $error("operation completed with chunks still open");

@@ -51,6 +51,8 @@ module lmf_ctx_state (
     input wire                    kill_hit,
     input wire [`LMF_FAULT_W-1:0] kill_code,
     input wire                    kdone_hit,
+    input wire                    fault_wait,
+    input wire                    bursts,
     input wire                    fetch_err_hit,
     input wire [            15:0] ring_head,
     input wire [            15:0] ring_consumed,
@@ -185,7 +187,7 @@ module lmf_ctx_state (
   wire [INDEX_W-1:0] cpl_next;
   wire               room;
 
-  assign alive = !stop_reg && !killed_reg;
+  assign alive = !stop_reg && !killed_reg && !fault_wait;
   assign in_prm = (state_reg == S_PRM_HDR) || (state_reg == S_PRM_BODY);
   assign in_dead = (state_reg == S_DEAD) || (state_reg == S_FREC) || (state_reg == S_FAULTED);
   assign admitted = in_prm || (state_reg == S_RUN) || (state_reg == S_END);
@@ -263,7 +265,8 @@ module lmf_ctx_state (
         if (p2_hit && !p2_header && !p2_param_bad && p2_last && alive) state_next = S_RUN;
       end
       S_RUN: if (ev_hit && (ev_kind == EV_SEND_END)) state_next = S_END;
-      S_END: if (jend_hit) state_next = S_REL;
+      // A job whose fault has been raised completes with the fault record only.
+      S_END: if (jend_hit) state_next = alive ? S_REL : S_DEAD;
       S_REL: if (rel_done_hit) state_next = S_REC;
       S_REC: begin
         if (rec_rsp_hit) begin
@@ -277,7 +280,7 @@ module lmf_ctx_state (
         end
       end
       S_SKIP: if (ev_hit && (ev_kind == EV_SKIP_END)) state_next = S_IDLE;
-      S_DEAD: if (kdone_reg) state_next = S_FREC;
+      S_DEAD: if (kdone_reg && !bursts) state_next = S_FREC;
       S_FREC: if (rec_rsp_hit) state_next = S_FAULTED;
       S_FAULTED: if (clear) state_next = S_IDLE;
       default: state_next = S_IDLE;

@@ -51,11 +51,18 @@ module lmf_dma_front #(
     input  wire [3:0] set_residue,
     output wire [3:0] op_stop,
 
+    // bursts on the bus
+    input wire       bus_start,
+    input wire [1:0] bus_start_op,
+    input wire [1:0] bus_end_valid,
+    input wire [3:0] bus_end_op,
+
     // context kill
     input  wire                  kill_valid,
     input  wire [`LMF_CTX_W-1:0] kill_ctx,
     input  wire                  kill_other_busy,
     output wire                  kill_ack,
+    output wire [ `LMF_CTXS-1:0] ctx_bursts,
 
     output wire busy
 );
@@ -109,6 +116,7 @@ module lmf_dma_front #(
   lmf_dma_ops #(
       .PAYLOAD_W   (PAYLOAD_W),
       .DONE_SOURCES(4),
+      .BUS_SOURCES (2),
       .COUNT_W     (7)
   ) u_ops (
       .clk            (clk),
@@ -128,6 +136,10 @@ module lmf_dma_front #(
       .chunk_start_op (chunk_op),
       .done_valid     (done_valid),
       .done_op        (done_op),
+      .bus_start      (bus_start),
+      .bus_start_op   (bus_start_op),
+      .bus_end_valid  (bus_end_valid),
+      .bus_end_op     (bus_end_op),
       .set_buserr     (set_buserr),
       .set_uncorr     (plan_set_uncorr | set_uncorr),
       .set_residue    (set_residue),
@@ -140,6 +152,7 @@ module lmf_dma_front #(
       .kill_ctx       (kill_ctx),
       .kill_other_busy(kill_other_busy),
       .kill_ack       (kill_ack),
+      .ctx_bursts     (ctx_bursts),
       .busy           (busy)
   );
 

@@ -4,6 +4,7 @@
 module lmf_dma_ops #(
     parameter PAYLOAD_W = 64,
     parameter DONE_SOURCES = 2,
+    parameter BUS_SOURCES = 1,
     parameter COUNT_W = 7
 ) (
     input  wire                      clk,
@@ -25,6 +26,11 @@ module lmf_dma_ops #(
     input  wire [               1:0] chunk_start_op,
     input  wire [  DONE_SOURCES-1:0] done_valid,
     input  wire [DONE_SOURCES*2-1:0] done_op,
+    // bursts on the bus
+    input  wire                      bus_start,
+    input  wire [               1:0] bus_start_op,
+    input  wire [   BUS_SOURCES-1:0] bus_end_valid,
+    input  wire [ BUS_SOURCES*2-1:0] bus_end_op,
     // status events, one bit per operation
     input  wire [               3:0] set_buserr,
     input  wire [               3:0] set_uncorr,
@@ -40,12 +46,14 @@ module lmf_dma_ops #(
     input  wire [    `LMF_CTX_W-1:0] kill_ctx,
     input  wire                      kill_other_busy,
     output wire                      kill_ack,
+    output wire [     `LMF_CTXS-1:0] ctx_bursts,
     output wire                      busy
 );
 
   localparam OPS = 4;
   localparam OP_W = 2;
   localparam ORDER_W = OP_W + PAYLOAD_W;
+  localparam CTXS = `LMF_CTXS;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
   reg     [          OPS-1:0] valid_reg;
@@ -55,10 +63,14 @@ module lmf_dma_ops #(
   reg     [          OPS-1:0] buserr_reg;
   reg     [          OPS-1:0] uncorr_reg;
   reg     [          OPS-1:0] residue_reg;
-  reg     [   `LMF_CTX_W-1:0] ctx_reg          [0:OPS-1];
-  reg     [   `LMF_TAG_W-1:0] tag_reg          [0:OPS-1];
-  reg     [      COUNT_W-1:0] count_reg        [0:OPS-1];
-  reg     [      COUNT_W-1:0] count_next       [0:OPS-1];
+  reg     [          OPS-1:0] started_reg;
+  reg     [          OPS-1:0] reported_reg;
+  reg     [   `LMF_CTX_W-1:0] ctx_reg           [0:OPS-1];
+  reg     [   `LMF_TAG_W-1:0] tag_reg           [0:OPS-1];
+  reg     [      COUNT_W-1:0] count_reg         [0:OPS-1];
+  reg     [      COUNT_W-1:0] count_next        [0:OPS-1];
+  reg     [      COUNT_W-1:0] bus_reg           [0:OPS-1];
+  reg     [      COUNT_W-1:0] bus_next          [0:OPS-1];
   reg                         iss_ready_reg;
   reg                         cpl_valid_reg;
   reg     [   `LMF_TAG_W-1:0] cpl_tag_reg;
@@ -68,17 +80,21 @@ module lmf_dma_ops #(
 
   reg     [         OP_W-1:0] new_op;
   reg     [          OPS-1:0] finish;
+  reg     [          OPS-1:0] release_entry;
   reg                         finish_any;
   reg     [         OP_W-1:0] finish_op;
   reg     [`LMF_STATUS_W-1:0] finish_status;
   reg     [          OPS-1:0] kill_hit;
   reg                         ctx_busy;
   reg     [      COUNT_W-1:0] done_count;
+  reg     [      COUNT_W-1:0] end_count;
+  reg     [         CTXS-1:0] ctx_bursts_vector;
   wire                        accept;
   wire    [      ORDER_W-1:0] order_out;
 
   integer                     op;
   integer                     source;
+  integer                     ctx;
 
   assign accept = iss_valid && iss_ready_reg && rst_n;
 
@@ -89,14 +105,25 @@ module lmf_dma_ops #(
       if (!valid_reg[op]) new_op = op[OP_W-1:0];
     end
 
+    // A killed operation completes once only its bursts on the bus are left, and its entry stays
+    // until they drain, so that late beats still find it. One taken by the planner waits for the
+    // planner to end it, because its translation requests carry the window tag.
     finish = {OPS{1'b0}};
     for (op = 0; op < OPS; op = op + 1) begin
-      finish[op] = valid_reg[op] && issued_reg[op] && (count_reg[op] == {COUNT_W{1'b0}});
+      finish[op] = valid_reg[op] && !reported_reg[op] &&
+          ((issued_reg[op] && (count_reg[op] == {COUNT_W{1'b0}})) ||
+          (killed_reg[op] && (issued_reg[op] || !started_reg[op]) &&
+          (count_reg[op] == bus_reg[op])));
     end
     finish_any = |finish;
     finish_op  = {OP_W{1'b0}};
     for (op = OPS - 1; op >= 0; op = op - 1) begin
       if (finish[op]) finish_op = op[OP_W-1:0];
+    end
+
+    for (op = 0; op < OPS; op = op + 1) begin
+      release_entry[op] = valid_reg[op] && issued_reg[op] && (count_reg[op] == {COUNT_W{1'b0}}) &&
+          (reported_reg[op] || (finish_any && (finish_op == op[OP_W-1:0])));
     end
 
     if (killed_reg[finish_op]) finish_status = `LMF_ST_ABORTED;
@@ -108,8 +135,7 @@ module lmf_dma_ops #(
 
   // OCCUPANCY AND CHUNK COUNTS
   always @* begin
-    valid_next = valid_reg;
-    if (finish_any) valid_next[finish_op] = 1'b0;
+    valid_next = valid_reg & ~release_entry;
     if (accept) valid_next[new_op] = 1'b1;
 
     for (op = 0; op < OPS; op = op + 1) begin
@@ -123,44 +149,74 @@ module lmf_dma_ops #(
       if (chunk_start && chunk_start_op == op[OP_W-1:0]) begin
         count_next[op] = count_next[op] + COUNT_ONE;
       end
+
+      end_count = {COUNT_W{1'b0}};
+      for (source = 0; source < BUS_SOURCES; source = source + 1) begin
+        if (bus_end_valid[source] && bus_end_op[source*OP_W+:OP_W] == op[OP_W-1:0]) begin
+          end_count = end_count + COUNT_ONE;
+        end
+      end
+      bus_next[op] = bus_reg[op] - end_count;
+      if (bus_start && bus_start_op == op[OP_W-1:0]) begin
+        bus_next[op] = bus_next[op] + COUNT_ONE;
+      end
       kill_hit[op] = kill_valid && valid_reg[op] && (ctx_reg[op] == kill_ctx);
     end
 
     ctx_busy = (accept && iss_ctx == kill_ctx) || kill_other_busy;
     for (op = 0; op < OPS; op = op + 1) begin
-      if (valid_reg[op] && ctx_reg[op] == kill_ctx) ctx_busy = 1'b1;
+      if (valid_reg[op] && !reported_reg[op] && ctx_reg[op] == kill_ctx) ctx_busy = 1'b1;
+    end
+
+    ctx_bursts_vector = {CTXS{1'b0}};
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin
+      for (op = 0; op < OPS; op = op + 1) begin
+        if (valid_reg[op] && (ctx_reg[op] == ctx[`LMF_CTX_W-1:0]) &&
+            (!reported_reg[op] || (bus_reg[op] != {COUNT_W{1'b0}}))) begin
+          ctx_bursts_vector[ctx] = 1'b1;
+        end
+      end
     end
   end
 
   // ENTRY STATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg   <= {OPS{1'b0}};
-      issued_reg  <= {OPS{1'b0}};
-      killed_reg  <= {OPS{1'b0}};
-      buserr_reg  <= {OPS{1'b0}};
-      uncorr_reg  <= {OPS{1'b0}};
+      valid_reg <= {OPS{1'b0}};
+      issued_reg <= {OPS{1'b0}};
+      killed_reg <= {OPS{1'b0}};
+      buserr_reg <= {OPS{1'b0}};
+      uncorr_reg <= {OPS{1'b0}};
       residue_reg <= {OPS{1'b0}};
+      started_reg <= {OPS{1'b0}};
+      reported_reg <= {OPS{1'b0}};
       for (op = 0; op < OPS; op = op + 1) begin
         count_reg[op] <= {COUNT_W{1'b0}};
+        bus_reg[op]   <= {COUNT_W{1'b0}};
       end
     end else begin
       valid_reg <= valid_next;
       for (op = 0; op < OPS; op = op + 1) begin
         count_reg[op] <= count_next[op];
+        bus_reg[op]   <= bus_next[op];
       end
       killed_reg  <= killed_reg | kill_hit;
       buserr_reg  <= buserr_reg | (set_buserr & valid_reg);
       uncorr_reg  <= uncorr_reg | (set_uncorr & valid_reg);
       residue_reg <= residue_reg | (set_residue & valid_reg);
       if (issued_valid) issued_reg[issued_op] <= 1'b1;
+      if (plan_valid && plan_ready) started_reg[plan_op] <= 1'b1;
+      if (finish_any) reported_reg[finish_op] <= 1'b1;
       if (accept) begin
-        issued_reg[new_op]  <= 1'b0;
-        killed_reg[new_op]  <= kill_valid && (iss_ctx == kill_ctx);
-        buserr_reg[new_op]  <= 1'b0;
-        uncorr_reg[new_op]  <= 1'b0;
-        residue_reg[new_op] <= 1'b0;
-        count_reg[new_op]   <= {COUNT_W{1'b0}};
+        issued_reg[new_op]   <= 1'b0;
+        started_reg[new_op]  <= 1'b0;
+        reported_reg[new_op] <= 1'b0;
+        bus_reg[new_op]      <= {COUNT_W{1'b0}};
+        killed_reg[new_op]   <= kill_valid && (iss_ctx == kill_ctx);
+        buserr_reg[new_op]   <= 1'b0;
+        uncorr_reg[new_op]   <= 1'b0;
+        residue_reg[new_op]  <= 1'b0;
+        count_reg[new_op]    <= {COUNT_W{1'b0}};
       end
     end
   end
@@ -226,6 +282,7 @@ module lmf_dma_ops #(
   // The registered answer counts only for the context it was formed for, so a kill that ends or
   // moves to another context never sees a stale acknowledge.
   assign kill_ack     = kill_ack_reg && kill_valid && (kill_ctx == kill_ack_ctx_reg);
+  assign ctx_bursts   = ctx_bursts_vector;
   assign busy         = |valid_reg;
 
 endmodule

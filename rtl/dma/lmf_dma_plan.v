@@ -198,7 +198,9 @@ module lmf_dma_plan #(
   assign issued_op = op_reg;
   assign set_uncorr = (active_reg && head_valid && head_err) ? (4'b0001 << op_reg) : 4'b0000;
 
-  assign walk_start = start;
+  // An operation killed before the planner reached it may already have completed, and its window
+  // tag may belong to a new operation, so it starts no translation walk.
+  assign walk_start = start && !op_stop[plan_op];
   assign walk_tag = plan_tag;
   assign walk_opnd = plan_store ? `LMF_OPND_SRC0 : `LMF_OPND_DST;
   assign walk_cnt = plan_cnt;

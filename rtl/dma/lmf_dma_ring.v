@@ -42,6 +42,7 @@ module lmf_dma_ring (
     // kill and idle
     input  wire [     `LMF_CTX_W-1:0] kill_ctx,
     output wire                       kill_busy,
+    output wire [      `LMF_CTXS-1:0] ctx_busy,
     output wire                       idle
 );
 
@@ -73,6 +74,7 @@ module lmf_dma_ring (
 
   reg     [                1:0] free_slot;
   reg                           ctx_match;
+  reg     [      `LMF_CTXS-1:0] ctx_vector;
   wire                          accept;
   wire                          ar_fire;
   wire                          aw_fire;
@@ -84,15 +86,22 @@ module lmf_dma_ring (
   wire                          unused_event_ready;
 
   integer                       slot;
+  integer                       ctx;
 
   always @* begin
     free_slot = 2'd0;
     for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
       if (!busy_reg[slot]) free_slot = slot[1:0];
     end
-    ctx_match = pend_valid_reg && (ctx_reg[pend_slot_reg] == kill_ctx);
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (busy_reg[slot] && ctx_reg[slot] == kill_ctx) ctx_match = 1'b1;
+    ctx_match  = pend_valid_reg && (ctx_reg[pend_slot_reg] == kill_ctx);
+
+    // A busy slot keeps its context here until the response has left the port.
+    ctx_vector = {`LMF_CTXS{1'b0}};
+    for (ctx = 0; ctx < `LMF_CTXS; ctx = ctx + 1) begin
+      if (rsp_valid_reg && (rsp_ctx_reg == ctx[`LMF_CTX_W-1:0])) ctx_vector[ctx] = 1'b1;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (busy_reg[slot] && (ctx_reg[slot] == ctx[`LMF_CTX_W-1:0])) ctx_vector[ctx] = 1'b1;
+      end
     end
   end
 
@@ -191,6 +200,7 @@ module lmf_dma_ring (
   assign record_data = pend_wdata_reg;
 
   assign kill_busy = ctx_match;
+  assign ctx_busy = ctx_vector;
   assign idle = !pend_valid_reg && !(|busy_reg) && (event_count == 3'd0);
 
 endmodule

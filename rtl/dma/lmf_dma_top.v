@@ -102,6 +102,7 @@ module lmf_dma_top #(
     input  wire                  kill_valid,
     input  wire [`LMF_CTX_W-1:0] kill_ctx,
     output wire                  kill_ack,
+    output wire [ `LMF_CTXS-1:0] ctx_bursts,
 
     // status
     output wire dma_idle
@@ -133,6 +134,10 @@ module lmf_dma_top #(
   wire [3:0] op_stop;
   wire ops_busy;
   wire ring_kill_busy;
+  wire [`LMF_CTXS-1:0] ops_ctx_bursts;
+  wire [`LMF_CTXS-1:0] ring_ctx_busy;
+  wire [1:0] bus_end_valid;
+  wire [3:0] bus_end_op;
   wire chunk_valid;
   wire chunk_fire;
   wire chunk_ready;
@@ -275,10 +280,15 @@ module lmf_dma_top #(
       .set_uncorr       (store_set_uncorr),
       .set_residue      (set_residue),
       .op_stop          (op_stop),
+      .bus_start        (id_alloc),
+      .bus_start_op     (id_alloc_op),
+      .bus_end_valid    (bus_end_valid),
+      .bus_end_op       (bus_end_op),
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
       .kill_other_busy  (ring_kill_busy),
       .kill_ack         (kill_ack),
+      .ctx_bursts       (ops_ctx_bursts),
       .busy             (ops_busy)
   );
 
@@ -441,6 +451,7 @@ module lmf_dma_top #(
       .b_err         (b_resp_reg[1]),
       .kill_ctx      (kill_ctx),
       .kill_busy     (ring_kill_busy),
+      .ctx_busy      (ring_ctx_busy),
       .idle          (ring_idle)
   );
 
@@ -634,6 +645,11 @@ module lmf_dma_top #(
   assign set_buserr = ((r_data_pop && r_head_resp[1]) ? (4'b0001 << r_op) : 4'b0000)
       | ((b_data && b_resp_reg[1]) ? (4'b0001 << b_op) : 4'b0000);
   assign set_residue = rowbuf_set_residue | store_set_residue;
+
+  // BURSTS OUTSTANDING
+  assign bus_end_valid = {b_done, r_data_pop && r_done};
+  assign bus_end_op = {b_op, r_op};
+  assign ctx_bursts = ops_ctx_bursts | ring_ctx_busy;
 
   // ---------------------------------------------------------------------------------------------
   // IDLE

@@ -88,6 +88,7 @@ module lmf_key_top #(
     input  wire                  kill_valid,
     input  wire [`LMF_CTX_W-1:0] kill_ctx,
     output wire                  kill_ack,
+    output wire [ `LMF_CTXS-1:0] ctx_bursts,
 
     // status
     output wire key_idle
@@ -261,6 +262,7 @@ module lmf_key_top #(
   lmf_dma_ops #(
       .PAYLOAD_W   (PAYLOAD_W),
       .DONE_SOURCES(2),
+      .BUS_SOURCES (1),
       .COUNT_W     (7)
   ) u_ops (
       .clk            (clk),
@@ -280,6 +282,10 @@ module lmf_key_top #(
       .chunk_start_op (chunk_op),
       .done_valid     (done_valid),
       .done_op        (done_op),
+      .bus_start      (load_fire),
+      .bus_start_op   (chunk_op),
+      .bus_end_valid  (r_key && r_done_reg),
+      .bus_end_op     (r_op_reg),
       .set_buserr     (set_buserr),
       .set_uncorr     (set_uncorr),
       .set_residue    (set_residue),
@@ -292,6 +298,7 @@ module lmf_key_top #(
       .kill_ctx       (kill_ctx),
       .kill_other_busy(twid_kill_busy),
       .kill_ack       (kill_ack),
+      .ctx_bursts     (ctx_bursts),
       .busy           (ops_busy)
   );
 

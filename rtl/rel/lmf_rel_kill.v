@@ -19,7 +19,8 @@ module lmf_rel_kill #(
     output wire [         `LMF_CTX_W-1:0] kill_ctx,
     output wire [       `LMF_FAULT_W-1:0] kill_code,
     input  wire [`LMF_REL_KILL_UNITS-1:0] kill_ack_units,
-    output wire                           kill_done
+    output wire                           kill_done,
+    output wire [          `LMF_CTXS-1:0] fault_wait       // queued or under kill
 );
 
   localparam CTXS = `LMF_CTXS;
@@ -168,5 +169,6 @@ module lmf_rel_kill #(
   assign kill_ctx   = kill_ctx_reg;
   assign kill_code  = kill_code_reg;
   assign kill_done  = rst_n && kill_done_reg;
+  assign fault_wait = down_reg & ~dead_reg;
 
 endmodule

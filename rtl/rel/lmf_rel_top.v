@@ -59,7 +59,8 @@ module lmf_rel_top (
     output wire [         `LMF_CTX_W-1:0] kill_ctx,
     output wire [       `LMF_FAULT_W-1:0] kill_code,
     input  wire [`LMF_REL_KILL_UNITS-1:0] kill_ack_units,
-    output wire                           kill_done
+    output wire                           kill_done,
+    output wire [          `LMF_CTXS-1:0] fault_wait
 );
 
   localparam CTXS = `LMF_CTXS;
@@ -295,7 +296,8 @@ module lmf_rel_top (
       .kill_ctx      (kill_ctx),
       .kill_code     (kill_code),
       .kill_ack_units(kill_ack_units),
-      .kill_done     (kill_done)
+      .kill_done     (kill_done),
+      .fault_wait    (fault_wait)
   );
 
   // ERROR LOG

@@ -23,6 +23,7 @@ module tb_ctx;
   localparam [7:0] F_QUOTA = 8'h09;
   localparam [7:0] F_ADDR = 8'h0A;
   localparam [7:0] F_ABORT = 8'h0B;
+  localparam [7:0] F_WATCHDOG = 8'h05;
   localparam [7:0] F_RING_BUS = 8'h0E;
   localparam [1:0] ST_OK = 2'd0;
   localparam [1:0] ST_QUOTA = 2'd1;
@@ -110,6 +111,8 @@ module tb_ctx;
   reg  [  7:0] kill_code = 8'd0;
   wire         kill_ack;
   reg          kill_done = 1'b0;
+  reg  [ 15:0] fault_wait = 16'd0;
+  wire [ 15:0] unit_bursts;
   wire         flt_valid;
   wire [  3:0] flt_ctx;
   wire [  7:0] flt_code;
@@ -171,6 +174,8 @@ module tb_ctx;
       .kill_code     (kill_code),
       .kill_ack      (kill_ack),
       .kill_done     (kill_done),
+      .fault_wait    (fault_wait),
+      .unit_bursts   (unit_bursts),
       .flt_valid     (flt_valid),
       .flt_ctx       (flt_ctx),
       .flt_code      (flt_code),
@@ -586,8 +591,20 @@ module tb_ctx;
   end
 
   // RELIABILITY MODEL
-  // A fault report starts a kill. The drain of the context's bursts is modeled by the DMA model's
-  // outstanding count and by drain_hold, which a test sets to keep kill_done back.
+  // A fault report starts a kill, and the context shows fault_wait from the cycle after the report
+  // until kill_done. The units acknowledge without waiting for bursts on the bus. The context's own
+  // bursts are the DMA model's ring bursts and hold_bursts, which a test sets to keep them out, and
+  // drain_hold keeps kill_done back.
+  reg [15:0] hold_bursts = 16'd0;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < CTXS; gb = gb + 1) begin : g_bursts
+      assign unit_bursts[gb] = (outstanding[gb] != 0) || hold_bursts[gb] ||
+          (ring_rsp_valid && (ring_rsp_ctx == gb));
+    end
+  endgenerate
+
   integer flt_count[0:CTXS-1];
   reg [7:0] flt_last[0:CTXS-1];
   integer kill_request[0:CTXS-1];
@@ -605,8 +622,10 @@ module tb_ctx;
       if (!killing[flt_ctx] && !kill_request[flt_ctx]) begin
         kill_request[flt_ctx] = 1;
         kill_request_code[flt_ctx] = flt_code;
+        fault_wait[flt_ctx] <= 1'b1;
       end
     end
+    if (rst_n && kill_done) fault_wait[kill_ctx] <= 1'b0;
     if (rst_n && rec_evt_valid) begin
       events[rec_evt_ctx] = events[rec_evt_ctx] + 1;
       if (rec_evt_fault) fault_events[rec_evt_ctx] = fault_events[rec_evt_ctx] + 1;
@@ -634,7 +653,7 @@ module tb_ctx;
           end
         end
         1: begin
-          if (kill_ack && (outstanding[kill_ctx] == 0)) begin
+          if (kill_ack) begin
             kill_valid = 1'b0;
             kill_phase = 2;
             kill_wait = cycle + 20;
@@ -880,6 +899,8 @@ module tb_ctx;
       kill_phase = 0;
       kill_valid = 1'b0;
       drain_hold = 0;
+      hold_bursts = 16'd0;
+      fault_wait = 16'd0;
       spm_init_done = 1'b0;
     end
   endtask
@@ -1035,6 +1056,70 @@ module tb_ctx;
     submit_job(1, 8, 12'd20, RUNS, 12, 1);
     wait_records(1, 10000);
     if (free_pages != POOL_PAGES) fail2("pages after abort", 1, free_pages, POOL_PAGES);
+
+    // RECORD HELD FOR THE CONTEXT'S OWN BURSTS
+    // The kill of context 1 completes while bursts of the context are still out. Its record waits
+    // for them, and context 0 runs a job to its record meanwhile.
+    hold_jend[1] = 1;
+    n = end_sent[1];
+    submit_job(1, 5, 12'd20, FAULTS_LATE, 12, 1);
+    wait_end_sent(1, n + 1, 5000);
+    expect_record(1, ST_FAULT, F_ABORT, {8'd1, 24'd0} | (jobs[1] - 1), 7, tail[1], 12'd20, CYC_KILL, 1);
+    hold_bursts[1] = 1'b1;
+    rec_before = er_rd[1];
+    n = kills;
+    ctx_write(1, R_ABORT, 1);
+    while ((kills == n) || killing[1]) @(negedge clk);
+    submit_job(0, 5, 12'd10, RUNS, 12, 1);
+    wait_records(0, 5000);
+    repeat (200) @(negedge clk);
+    if (er_rd[1] != rec_before) fail2("record before the context's bursts drained", 1, er_rd[1], rec_before);
+    expect_state(1, 3'd5);
+    hold_bursts[1] = 1'b0;
+    hold_jend[1] = 0;
+    wait_records(1, 5000);
+    clear_fault(1);
+
+    // FAULT WAITING AT JOB_END
+    // A watchdog fault of context 2 waits while the kill of context 1 is held. The JOB_END of the
+    // faulted job retires meanwhile, so the job ends with the fault record alone, and the next job
+    // in the ring is not taken before the kill.
+    hold_jend[2] = 1;
+    n = end_sent[2];
+    submit_job(2, 4, 12'd10, FAULTS_LATE, 12, 1);
+    wait_end_sent(2, n + 1, 5000);
+    expect_record(2, ST_FAULT, F_WATCHDOG, {8'd2, 24'd0} | (jobs[2] - 1), 6, tail[2], 12'd10, CYC_JEND, 1);
+    hold_jend[1] = 1;
+    n = end_sent[1];
+    submit_job(1, 3, 12'd10, FAULTS_LATE, 12, 1);
+    wait_end_sent(1, n + 1, 5000);
+    expect_record(1, ST_FAULT, F_ABORT, {8'd1, 24'd0} | (jobs[1] - 1), 5, tail[1], 12'd10, CYC_KILL, 1);
+    drain_hold = 1;
+    ctx_write(1, R_ABORT, 1);
+    while (kill_phase != 2) @(negedge clk);
+    kill_request_code[2] = F_WATCHDOG;
+    kill_request[2] = 1;
+    fault_wait[2] = 1'b1;
+    repeat (2) @(negedge clk);
+    hold_jend[2] = 0;
+    while (jend_due[2] >= 0) @(negedge clk);
+    base_grants = grants;
+    rec_before = er_rd[2];
+    submit_job(2, 3, 12'd5, NOT_ADMITTED, 12, 1);
+    repeat (300) @(negedge clk);
+    if (er_rd[2] != rec_before) fail2("record while the fault waits", 2, er_rd[2], rec_before);
+    if (grants != base_grants) fail2("job taken while a fault waits", 2, grants, base_grants);
+    expect_state(2, 3'd5);
+    drain_hold = 0;
+    hold_jend[1] = 0;
+    wait_records(1, 5000);
+    wait_records(2, 5000);
+    if (grants != base_grants) fail2("job taken before the fault clear", 2, grants, base_grants);
+    clear_fault(1);
+    clear_fault(2);
+    submit_job(2, 4, 12'd10, RUNS, 12, 1);
+    wait_records(2, 10000);
+    if (free_pages != POOL_PAGES) fail2("pages after the waiting fault", 2, free_pages, POOL_PAGES);
 
     // PARAMETER AND ADDRESS FAULTS
     submit_job(4, 3, 12'd5, FAULTS_EARLY, 9, 1);

@@ -93,6 +93,7 @@ module tb_dma;
   reg                                     kill_valid = 1'b0;
   reg  [                             3:0] kill_ctx = '0;
   wire                                    kill_ack;
+  wire [                            15:0] ctx_bursts;
   wire                                    dma_idle;
 
   wire                                    awvalid;
@@ -216,6 +217,7 @@ module tb_dma;
       .kill_valid        (kill_valid),
       .kill_ctx          (kill_ctx),
       .kill_ack          (kill_ack),
+      .ctx_bursts        (ctx_bursts),
       .dma_idle          (dma_idle)
   );
 
@@ -660,6 +662,10 @@ module tb_dma;
         out_wr[ctx]++;
         if (ctx == watch_ctx) issued_after_kill++;
       end
+      for (int c = 0; c < NO_CTX; c++) begin
+        if ((out_rd[c] != 0 || out_wr[c] != 0) && !ctx_bursts[c])
+          fail($sformatf("context %0d has bursts in flight and no burst status", c));
+      end
       if (bvalid && bready) begin
         if (wr_q_head[bid] == wr_q_tail[bid]) fail("write response on an idle ID");
         else begin
@@ -771,6 +777,10 @@ module tb_dma;
       @(posedge clk);
   endtask
 
+  // The acknowledge does not wait for bursts on the bus, and those left are shown in ctx_bursts
+  // until they drain.
+  integer kill_ack_cycles;
+
   task automatic kill(input integer ctx);
     integer start;
     @(posedge clk);
@@ -783,10 +793,11 @@ module tb_dma;
     while (!kill_ack && cycle - start < 50000) begin
       @(posedge clk);
     end
+    kill_ack_cycles = cycle - start;
     if (!kill_ack) fail("kill never acknowledged");
-    if (out_rd[ctx] != 0 || out_wr[ctx] != 0)
+    if ((out_rd[ctx] != 0 || out_wr[ctx] != 0) && !ctx_bursts[ctx])
       fail($sformatf(
-           "kill acknowledged with %0d reads and %0d writes of context %0d in flight",
+           "kill acknowledged with %0d reads and %0d writes of context %0d in flight, no status",
            out_rd[ctx],
            out_wr[ctx],
            ctx
@@ -932,7 +943,37 @@ module tb_dma;
     wait_ring_quiet();
     wait_idle();
     if (page_write_after(6, kill_cycle + 16)) fail("late read data of a killed load was written");
+    if (ctx_bursts != 16'd0) fail("burst status left set with the DMA idle");
     $display("tb_dma: kill done at cycle %0d", cycle);
+
+    // ---- kill while memory holds the context's reads for 6,000 cycles
+    u_mem.set_latency(6000, 6000);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    make_op(12, KIND_LOAD, 3, 0, 10, 0, `LMF_ST_ABORTED);
+    issue(12);
+    while (out_rd[3] < 4 && cycle < 1000000) @(posedge clk);
+    u_mem.set_latency(5, 40);
+    kill_cycle = cycle;
+    kill(3);
+    if (kill_ack_cycles > 200)
+      fail($sformatf("kill of held reads acknowledged after %0d cycles", kill_ack_cycles));
+    if (!op_done[12]) fail("held load not completed at the acknowledge");
+    check_op(12);
+    if (out_rd[3] != 4) fail("held reads returned early");
+    make_op(13, KIND_LOAD, 4, 1, 11, 1, `LMF_ST_CLEAN);
+    make_op(14, KIND_STORE, 5, 0, 11, 0, `LMF_ST_CLEAN);
+    issue(13);
+    issue(14);
+    check_op(13);
+    check_op(14);
+    if (out_rd[3] == 0) fail("other contexts waited for the held reads");
+    if (!ctx_bursts[3]) fail("burst status of the killed context cleared with reads held");
+    while (out_rd[3] != 0 && cycle < 1000000) @(posedge clk);
+    wait_cycles(4);
+    if (ctx_bursts[3]) fail("burst status of the killed context still set after its reads");
+    wait_idle();
+    $display("tb_dma: kill with reads held %0d cycles acknowledged in %0d cycles, done at cycle %0d",
+             6000, kill_ack_cycles, cycle);
 
     // ---- translation error
     u_mem.set_latency(5, 40);

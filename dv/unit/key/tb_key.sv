@@ -90,6 +90,7 @@ module tb_key;
   reg                                     kill_valid = 1'b0;
   reg  [                             3:0] kill_ctx = '0;
   wire                                    kill_ack;
+  wire [                            15:0] ctx_bursts;
   wire                                    key_idle;
   wire                                    arvalid;
   wire                                    arready;
@@ -180,6 +181,7 @@ module tb_key;
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
       .kill_ack         (kill_ack),
+      .ctx_bursts       (ctx_bursts),
       .key_idle         (key_idle)
   );
 
@@ -418,6 +420,10 @@ module tb_key;
         out_key[ctx]++;
         if (ctx == watch_ctx) issued_after_kill++;
       end
+      for (int c = 0; c < 16; c++) begin
+        if (out_key[c] != 0 && !ctx_bursts[c])
+          fail($sformatf("context %0d has key bursts in flight and no burst status", c));
+      end
       if (rvalid && rready && rlast) begin
         if (rd_q_head[rid] == rd_q_tail[rid]) fail("read data on an idle ID");
         else begin
@@ -613,6 +619,10 @@ module tb_key;
     reg_wr_valid <= 1'b0;
   endtask
 
+  // The acknowledge does not wait for key bursts on the bus, and those left are shown in
+  // ctx_bursts until they drain.
+  integer kill_ack_cycles;
+
   task automatic kill(input integer ctx, input integer release_slot);
     integer start;
     @(posedge clk);
@@ -624,9 +634,10 @@ module tb_key;
     if (release_slot >= 0) tw_release(release_slot, ctx);
     start = cycle;
     while (!kill_ack && cycle - start < 50000) @(posedge clk);
+    kill_ack_cycles = cycle - start;
     if (!kill_ack) fail("kill never acknowledged");
-    if (out_key[ctx] != 0)
-      fail($sformatf("kill acknowledged with %0d key bursts in flight", out_key[ctx]));
+    if (out_key[ctx] != 0 && !ctx_bursts[ctx])
+      fail($sformatf("kill acknowledged with %0d key bursts in flight, no status", out_key[ctx]));
     if (issued_after_kill > 4)
       fail($sformatf("%0d key bursts issued after the kill", issued_after_kill));
     kill_valid <= 1'b0;
@@ -865,6 +876,31 @@ module tb_key;
     check_op(12);
     check_op(13);
     u_key.set_latency(5, 150);
+    wait_idle();
+    if (ctx_bursts != 16'd0) fail("burst status left set with the streamer idle");
+
+    // ---- kill while memory holds the context's key reads for 6,000 cycles
+    u_key.set_latency(6000, 6000);
+    make_op(14, 9, 0, 10, 0, `LMF_ST_ABORTED);
+    issue(14);
+    while (out_key[9] < 4 && cycle < 1000000) @(posedge clk);
+    u_key.set_latency(5, 150);
+    kill(9, -1);
+    if (kill_ack_cycles > 200)
+      fail($sformatf("kill of held key reads acknowledged after %0d cycles", kill_ack_cycles));
+    if (!op_done[14]) fail("held key load not completed at the acknowledge");
+    check_op(14);
+    make_op(15, 10, 1, 11, 1, `LMF_ST_CLEAN);
+    issue(15);
+    check_op(15);
+    if (out_key[9] == 0) fail("another context waited for the held key reads");
+    if (!ctx_bursts[9]) fail("burst status of the killed context cleared with key reads held");
+    while (out_key[9] != 0 && cycle < 1000000) @(posedge clk);
+    wait_cycles(4);
+    if (ctx_bursts[9]) fail("burst status of the killed context still set after its key reads");
+    wait_idle();
+    $display("tb_key: kill with key reads held 6000 cycles acknowledged in %0d cycles",
+             kill_ack_cycles);
 
     // ---- error response on a fill shared by two contexts
     fill_table(table_addr(7, 0), 192);

@@ -94,6 +94,7 @@ module tb_rel;
   wire [            7:0] kill_code;
   reg  [      UNITS-1:0] kill_ack_units = {UNITS{1'b0}};
   wire                   kill_done;
+  wire [     CTXS-1:0]   fault_wait;
 
   lmf_rel_top dut (
       .clk              (clk),
@@ -138,7 +139,8 @@ module tb_rel;
       .kill_ctx         (kill_ctx),
       .kill_code        (kill_code),
       .kill_ack_units   (kill_ack_units),
-      .kill_done        (kill_done)
+      .kill_done        (kill_done),
+      .fault_wait       (fault_wait)
   );
 
   task automatic fail(input string what);
@@ -628,6 +630,14 @@ module tb_rel;
                  ));
         end else if (kill_valid || (kill_done && (last_done != x))) begin
           fail($sformatf("unexpected kill of context %0d", kill_ctx));
+        end
+      end
+
+      // A queued context shows fault_wait from the second cycle after its report until the
+      // cycle of its kill_done.
+      for (i = 0; i < CTXS; i = i + 1) begin
+        if (fault_wait[i] != (m_down[i] && !m_dead[i] && (x >= m_report[i] + 2))) begin
+          fail($sformatf("fault_wait of context %0d is %0d", i, fault_wait[i]));
         end
       end
 
