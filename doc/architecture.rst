@@ -132,7 +132,7 @@ scoreboard drop its queued work, and every unit stops the context's operation at
 acknowledges. The DMA and the streamer complete the context's operations as aborted once only bursts
 on the bus are left, mark those bursts discard and acknowledge without waiting for them. The memory
 manager then returns the context's pages a block of 8 per cycle. A kill therefore never waits for
-memory, and the kills of several contexts follow one another within tens of cycles each.
+memory, and the kills of several contexts follow one another, each within a few hundred cycles.
 
 The bursts drain afterwards with read data discarded. The DMA and the streamer show each context that
 still has a burst out in ``ctx_bursts``, and the context manager writes the fault record only once
@@ -3137,8 +3137,9 @@ acknowledge waits for memory, because the DMA and the streamer leave the context
 after the kill, so a kill lasts as long as the slowest unit takes to stop its operation and the
 memory manager takes to release the context's pages.
 
-``fault_wait[c]`` is high from the second cycle after the report that queues context c until the
-cycle of its ``kill_done``, that is while ``down`` is set and the kill has not ended. The context
+``fault_wait[c]`` is high from the second cycle after the report that queues context c, and low
+again from the cycle of its ``kill_done``, that is while ``down`` is set and the kill has not
+ended. The context
 manager stops the context with it, so a fault that waits behind other kills still reaches its own
 job first.
 
