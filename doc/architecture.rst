@@ -3252,15 +3252,17 @@ Besides the reports in the table above, the counters take these events:
 - ``LMF_SRC_SPM``, every cycle with ``spm_evt_corrected``;
 - ``LMF_SRC_MAU`` to ``LMF_SRC_SCALE``, every completion of that unit with ``ST_RESIDUE``;
 - ``LMF_SRC_DMA``, every DMA completion with ``ST_BUSERR``;
-- ``LMF_SRC_KEY``, every key streamer completion with ``ST_BUSERR`` or ``ST_RESIDUE``, and every NTT
-  completion with ``ST_TWIDDLE`` or ``ST_BUSERR``.
+- ``LMF_SRC_KEY``, every key streamer completion with ``ST_BUSERR`` or ``ST_RESIDUE``, every NTT
+  completion with ``ST_TWIDDLE``, and every twiddle table burst answered with an error
+  (``twid_bus_err`` of the streamer, at the burst's last beat).
 
 We count residue failures from the completions rather than from the scoreboard. Its ``evt_retry``
 pulse does not say which unit failed, and its fault report covers only the second failure, so neither
 ``evt_retry`` nor ``evt_retire_clean`` is used. A twiddle word found uncorrectable by the NTT unit
 comes back as ``ST_TWIDDLE`` on the NTT port and counts as a streamer buffer word, like an
-uncorrectable key word. An error response on a twiddle fill comes back as ``ST_BUSERR`` on the NTT
-port, once for every operation bound to the fill, and counts as a streamer error response. A
+uncorrectable key word. An error response on a twiddle fill also ends every NTT operation bound to
+the fill with ``ST_BUSERR``. Those completions are not counted, so that one burst counts once however
+many operations are bound to the fill. The streamer reports the burst itself. A
 write-port check failure of the DMA has no counter.
 
 An event reported in cycle t is added at the end of cycle t+2, so a read sampled in cycle t+3

@@ -593,6 +593,9 @@ it, filling the slot if its tag does not match.
      - ``CTX_W``
      - with ``tw_release_valid``, the context of that operation
 
+The streamer also pulses ``twid_bus_err`` (key to rel, 1 bit) at the last beat of every twiddle table
+burst answered with an error. The reliability unit counts it on ``LMF_SRC_KEY``.
+
 Ring traffic (``lmf_ctx_top`` and ``lmf_dma_top``). Descriptor fetches, parameter block fetches and
 completion records use the ring slots (AXI IDs ``RING_ID_BASE`` and up) and never a data slot.
 

@@ -323,6 +323,7 @@ module lmf_top #(
   wire [          `LMF_CTXS-1:0] fault_wait;
   wire [          `LMF_CTXS-1:0] dma_ctx_bursts;
   wire [          `LMF_CTXS-1:0] key_ctx_bursts;
+  wire                           twid_bus_err;
 
   wire                           ctx_flt_valid;
   wire [         `LMF_CTX_W-1:0] ctx_flt_ctx;
@@ -845,6 +846,7 @@ module lmf_top #(
       .kill_ctx         (kill_ctx),
       .kill_ack         (kill_ack_units[`LMF_REL_KU_KEY]),
       .ctx_bursts       (key_ctx_bursts),
+      .twid_bus_err     (twid_bus_err),
       .key_idle         (key_idle)
   );
 
@@ -1115,6 +1117,7 @@ module lmf_top #(
       .spm_evt_corrected(spm_evt_corrected),
       .scrub_err_valid(scrub_err_valid),
       .scrub_err_page(scrub_err_page),
+      .twid_bus_err(twid_bus_err),
       .kill_valid(kill_valid),
       .kill_ctx(kill_ctx),
       .kill_code(kill_code),

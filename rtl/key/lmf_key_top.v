@@ -91,6 +91,7 @@ module lmf_key_top #(
     output wire [ `LMF_CTXS-1:0] ctx_bursts,
 
     // status
+    output wire twid_bus_err,  // last beat of a table burst with an error response
     output wire key_idle
 );
 
@@ -565,6 +566,7 @@ module lmf_key_top #(
   assign r_write = r_key && !r_discard;
   assign drain_push = r_key && r_done_reg && !r_failed_reg && !r_discard;
   assign r_release = r_key && r_done_reg && (r_failed_reg || r_discard);
+  assign twid_bus_err = r_valid_reg && r_kind_reg && r_done_reg && r_failed_reg;
 
   genvar word;
   generate

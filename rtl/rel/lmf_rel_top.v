@@ -54,6 +54,9 @@ module lmf_rel_top (
     input wire                   scrub_err_valid,
     input wire [`LMF_PAGE_W-1:0] scrub_err_page,
 
+    // key and twiddle streamer
+    input wire twid_bus_err,
+
     // context kill
     output wire                           kill_valid,
     output wire [         `LMF_CTX_W-1:0] kill_ctx,
@@ -169,32 +172,35 @@ module lmf_rel_top (
   reg                          fatal_in_reg;
   reg                          fatal_seen_reg;
   reg                          corrected_reg;
+  reg                          twid_bus_err_reg;
   reg [         CPL_PORTS-1:0] cpl_valid_reg;
   reg [CPL_PORTS*STATUS_W-1:0] cpl_status_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg        <= {TIME_W{1'b0}};
-      stage_time_reg <= {TIME_W{1'b0}};
-      ctx_valid_reg  <= 1'b0;
-      cmd_valid_reg  <= 1'b0;
-      sb_valid_reg   <= 1'b0;
-      mmu_valid_reg  <= 1'b0;
-      fatal_in_reg   <= 1'b0;
-      fatal_seen_reg <= 1'b0;
-      corrected_reg  <= 1'b0;
-      cpl_valid_reg  <= {CPL_PORTS{1'b0}};
+      now_reg          <= {TIME_W{1'b0}};
+      stage_time_reg   <= {TIME_W{1'b0}};
+      ctx_valid_reg    <= 1'b0;
+      cmd_valid_reg    <= 1'b0;
+      sb_valid_reg     <= 1'b0;
+      mmu_valid_reg    <= 1'b0;
+      fatal_in_reg     <= 1'b0;
+      fatal_seen_reg   <= 1'b0;
+      corrected_reg    <= 1'b0;
+      twid_bus_err_reg <= 1'b0;
+      cpl_valid_reg    <= {CPL_PORTS{1'b0}};
     end else begin
-      now_reg        <= now_reg + TIME_ONE;
-      stage_time_reg <= now_reg;
-      ctx_valid_reg  <= ctx_flt_valid;
-      cmd_valid_reg  <= cmd_fault_valid;
-      sb_valid_reg   <= sb_flt_valid;
-      mmu_valid_reg  <= mmu_flt_valid;
-      fatal_in_reg   <= mmu_fatal;
-      fatal_seen_reg <= fatal_seen_reg || fatal_in_reg;
-      corrected_reg  <= spm_evt_corrected;
-      cpl_valid_reg  <= cpl_valid_units;
+      now_reg          <= now_reg + TIME_ONE;
+      stage_time_reg   <= now_reg;
+      ctx_valid_reg    <= ctx_flt_valid;
+      cmd_valid_reg    <= cmd_fault_valid;
+      sb_valid_reg     <= sb_flt_valid;
+      mmu_valid_reg    <= mmu_flt_valid;
+      fatal_in_reg     <= mmu_fatal;
+      fatal_seen_reg   <= fatal_seen_reg || fatal_in_reg;
+      corrected_reg    <= spm_evt_corrected;
+      twid_bus_err_reg <= twid_bus_err;
+      cpl_valid_reg    <= cpl_valid_units;
     end
   end
 
@@ -385,8 +391,7 @@ module lmf_rel_top (
   assign dma_buserr = cpl_valid_reg[`LMF_REL_CPL_DMA] &&
       (cpl_status_reg[`LMF_REL_CPL_DMA*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
   assign ntt_twiddle = cpl_valid_reg[`LMF_REL_CPL_NTT] &&
-      ((cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_TWIDDLE) ||
-      (cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR));
+      (cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_TWIDDLE);
   assign key_buserr = cpl_valid_reg[`LMF_REL_CPL_KEY] &&
       (cpl_status_reg[`LMF_REL_CPL_KEY*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
 
@@ -412,7 +417,7 @@ module lmf_rel_top (
     count_inc[`LMF_SRC_DMA*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, dma_buserr};
     count_inc[`LMF_SRC_KEY*INC_W+:INC_W] = {
       {(INC_W - 1) {1'b0}}, key_buserr || cpl_residue[`LMF_REL_CPL_KEY]
-    } + {{(INC_W - 1) {1'b0}}, ntt_twiddle};
+    } + {{(INC_W - 1) {1'b0}}, ntt_twiddle} + {{(INC_W - 1) {1'b0}}, twid_bus_err_reg};
     count_inc[`LMF_SRC_MAU*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_MAU]};
     count_inc[`LMF_SRC_NTT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_NTT]};
     count_inc[`LMF_SRC_PERM*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_PERM]};

@@ -89,6 +89,7 @@ module tb_rel;
   reg                    spm_evt_corrected = 1'b0;
   reg                    scrub_err_valid = 1'b0;
   reg  [           10:0] scrub_err_page = 11'd0;
+  reg                    twid_bus_err = 1'b0;
   wire                   kill_valid;
   wire [            3:0] kill_ctx;
   wire [            7:0] kill_code;
@@ -135,6 +136,7 @@ module tb_rel;
       .spm_evt_corrected(spm_evt_corrected),
       .scrub_err_valid  (scrub_err_valid),
       .scrub_err_page   (scrub_err_page),
+      .twid_bus_err     (twid_bus_err),
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
       .kill_code        (kill_code),
@@ -167,6 +169,7 @@ module tb_rel;
   reg nx_scrub = 1'b0;
   reg [10:0] nx_scrub_page = 11'd0;
   reg nx_corrected = 1'b0;
+  reg nx_twid_bus = 1'b0;
   reg nx_fatal = 1'b0;
   reg [CTXS*32-1:0] nx_budget = {(CTXS * 32) {1'b0}};
   reg [5:0] nx_cpl = 6'd0;
@@ -271,6 +274,7 @@ module tb_rel;
     scrub_err_valid <= nx_scrub;
     scrub_err_page <= nx_scrub_page;
     spm_evt_corrected <= nx_corrected;
+    twid_bus_err <= nx_twid_bus;
     mmu_fatal <= nx_fatal;
     wdog_budget <= nx_budget;
     cpl_valid_units <= nx_cpl;
@@ -280,6 +284,7 @@ module tb_rel;
     nx_valid = 4'd0;
     nx_scrub = 1'b0;
     nx_corrected = 1'b0;
+    nx_twid_bus = 1'b0;
     nx_cpl = 6'd0;
 
     // job_active drops when the context is killed, as in the context manager
@@ -709,6 +714,7 @@ module tb_rel;
 
       // events that are only counted
       if (spm_evt_corrected) count_event(`LMF_SRC_SPM);
+      if (twid_bus_err) count_event(`LMF_SRC_KEY);
       if (own_req_valid) begin
         if ((sq_req >= sq_tail) || (own_req_page != sq_page[sq_req%16]) || (x != sq_cycle[sq_req%16] + 1))
           fail($sformatf("owner lookup of page %0d not expected", own_req_page));
@@ -733,8 +739,7 @@ module tb_rel;
               count_event(`LMF_SRC_KEY);
             P_NTT: begin
               if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_NTT);
-              if ((cpl_status_units[i*3+:3] == `LMF_ST_TWIDDLE) || (cpl_status_units[i*3+:3] == `LMF_ST_BUSERR))
-                count_event(`LMF_SRC_KEY);
+              if (cpl_status_units[i*3+:3] == `LMF_ST_TWIDDLE) count_event(`LMF_SRC_KEY);
             end
             default: if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_MAU + i);
           endcase
@@ -1131,10 +1136,12 @@ module tb_rel;
     drain_log(drained);
     if (drained != 9) fail($sformatf("source phase logged %0d entries, expected 9", drained));
 
-    // twiddle faults: a fill answered with an error ends the NTT operations of contexts 2 and 3,
-    // and a twiddle word of context 4 is uncorrectable again on the reissue
+    // twiddle faults: one error response on a fill ends the NTT operations of contexts 2 and 3, and
+    // a twiddle word of context 4 is uncorrectable again on the reissue
     clear_dead();
     reset_counters();
+    nx_twid_bus = 1'b1;
+    tick(1);
     post_cpl(P_NTT, `LMF_ST_BUSERR);
     tick(1);
     post_cpl(P_NTT, `LMF_ST_BUSERR);
@@ -1148,7 +1155,7 @@ module tb_rel;
     tick(1);
     wait_idle(2000);
     reg_read(A_COUNT + 4 * `LMF_SRC_KEY, word);
-    if (word != 32'd3) fail($sformatf("streamer counter holds %0d after three twiddle events", word));
+    if (word != 32'd2) fail($sformatf("streamer counter holds %0d after two twiddle events", word));
     reg_read(A_COUNT + 4 * `LMF_SRC_NTT, word);
     if (word != 32'd0) fail($sformatf("NTT counter holds %0d after twiddle events only", word));
     for (k = 2; k < 5; k = k + 1) begin
