@@ -171,6 +171,8 @@ module lmf_top #(
   wire                               bind_ready;
   wire [             `LMF_TAG_W-1:0] bind_tag;
   wire [             `LMF_UOP_W-1:0] bind_uop;
+  wire                               bound_valid;
+  wire [             `LMF_TAG_W-1:0] bound_tag;
   wire                               bind_err;
   wire [           `LMF_FAULT_W-1:0] bind_err_code;
   wire                               rsv_req_valid;
@@ -561,6 +563,8 @@ module lmf_top #(
       .bind_ready      (bind_ready),
       .bind_tag        (bind_tag),
       .bind_uop        (bind_uop),
+      .bound_valid     (bound_valid),
+      .bound_tag       (bound_tag),
       .bind_err        (bind_err),
       .bind_err_code   (bind_err_code),
       .rsv_req_valid   (rsv_req_valid),
@@ -598,6 +602,8 @@ module lmf_top #(
       .bind_ready       (bind_ready),
       .bind_tag         (bind_tag),
       .bind_uop         (bind_uop),
+      .bound_valid      (bound_valid),
+      .bound_tag        (bound_tag),
       .bind_err         (bind_err),
       .bind_err_code    (bind_err_code),
       .rsv_req_valid    (rsv_req_valid),

@@ -9,7 +9,11 @@ module lmf_mmu_top_chk #(
     input logic               bind_ready,
     input logic [        4:0] bind_tag,
     input logic [      355:0] bind_uop,
+    input logic               bound_valid,
+    input logic [        4:0] bound_tag,
     input logic               bind_err,
+    input logic               bind_step_taken,
+    input logic               bind_done_valid,
     input logic               rsv_req_valid,
     input logic               rsv_req_ready,
     input logic [        4:0] rsv_req_tag,
@@ -57,7 +61,7 @@ module lmf_mmu_top_chk #(
   a_quiet_after_reset :
   assert property (@(posedge clk) !rst_n && $past(
       !rst_n
-  ) |-> !bind_err && !rsv_rsp_valid && (xlt_rsp_valid == '0) && !jrel_done && !own_rsp_valid &&
+  ) |-> !bound_valid && !bind_err && !rsv_rsp_valid && (xlt_rsp_valid == '0) && !jrel_done && !own_rsp_valid &&
       !flt_valid && !fatal)
   else $error("answer out of reset");
 
@@ -147,9 +151,33 @@ module lmf_mmu_top_chk #(
   a_fit_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n) (rsv_rsp_fit || rsv_rsp_final) |-> rsv_rsp_valid)
   else $error("fit or final outside an answer");
-  a_bind_err_after_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_err |-> $past(bind_valid && bind_ready))
-  else $error("bind_err without a bind");
+  // Every transfer gets exactly one result, by tag, and no result comes without a transfer.
+  logic [31:0] bind_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bind_open <= '0;
+    end else begin
+      if (bound_valid) bind_open[bound_tag] <= 1'b0;
+      if (bind_valid && bind_ready) bind_open[bind_tag] <= 1'b1;
+    end
+  end
+
+  // The bind stepper gathers step results by position, so each must come exactly two cycles after
+  // its step was taken.
+  a_bind_step_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_done_valid == $past(bind_step_taken, 2))
+  else $error("bind step result out of place");
+  a_bind_err_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_err |-> bound_valid)
+  else $error("bind_err without a bind result");
+  a_bound_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_valid |-> bind_open[bound_tag])
+  else $error("bind result without a bind");
+  a_bind_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid && bind_ready |->
+      !bind_open[bind_tag])
+  else $error("bind of a tag whose result is still due");
   a_kill_ack :
   assert property (@(posedge clk) disable iff (!rst_n) kill_ack |-> kill_valid)
   else $error("kill_ack without a kill");

@@ -17,6 +17,8 @@ bind lmf_sb_top lmf_sb_top_chk u_lmf_sb_top_chk (
     .bind_ready   (bind_ready),
     .bind_tag     (bind_tag),
     .bind_uop     (bind_uop),
+    .bound_valid  (bound_valid),
+    .bound_tag    (bound_tag),
     .bind_err     (bind_err),
     .rsv_req_valid(rsv_req_valid),
     .rsv_req_ready(rsv_req_ready),

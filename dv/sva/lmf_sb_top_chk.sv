@@ -18,6 +18,8 @@ module lmf_sb_top_chk (
     input logic          bind_ready,
     input logic [   4:0] bind_tag,
     input logic [ 355:0] bind_uop,
+    input logic          bound_valid,
+    input logic [   4:0] bound_tag,
     input logic          bind_err,
     input logic          rsv_req_valid,
     input logic          rsv_req_ready,
@@ -79,26 +81,24 @@ module lmf_sb_top_chk (
   endgenerate
 
   // TAGS
-  // A slot is bound from its binding to its retire pulse, and at a unit from its issue to its
-  // completion. Completions name only slots at their own unit, and a slot at a unit never retires.
+  // A slot waits for its binding result from the transfer on, and is bound from a clean result to
+  // its retire pulse. It is at a unit from its issue to its completion. Completions name only slots
+  // at their own unit, and a slot at a unit never retires.
+  logic [SLOTS-1:0] sent;
   logic [SLOTS-1:0] bound;
   logic [SLOTS-1:0] at_unit       [PORTS];
-  logic             check_pending;
-  logic [      4:0] check_tag;
   int               open_requests;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sent          <= '0;
       bound         <= '0;
-      check_pending <= 1'b0;
-      check_tag     <= '0;
       open_requests <= 0;
       for (int q = 0; q < PORTS; q++) at_unit[q] <= '0;
     end else begin
-      check_pending <= bind_valid && bind_ready;
-      check_tag     <= bind_tag;
-      if (bind_valid && bind_ready) bound[bind_tag] <= 1'b1;
-      if (check_pending && bind_err) bound[check_tag] <= 1'b0;
+      if (bound_valid) sent[bound_tag] <= 1'b0;
+      if (bind_valid && bind_ready) sent[bind_tag] <= 1'b1;
+      if (bound_valid && !bind_err) bound[bound_tag] <= 1'b1;
       if (ret_valid) bound[ret_tag] <= 1'b0;
       for (int q = 0; q < PORTS; q++) begin
         if (iss_valid[q] && iss_ready[q]) at_unit[q][iss_tag[q*5+:5]] <= 1'b1;
@@ -109,11 +109,15 @@ module lmf_sb_top_chk (
   end
 
   a_bind_free_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> !bound[bind_tag])
+  assert property (@(posedge clk) disable iff (!rst_n) bind_valid |-> !bound[bind_tag] &&
+      !sent[bind_tag])
   else $error("binding of a slot that is still bound");
   a_bind_err_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_err |-> check_pending)
-  else $error("bind_err without a binding in the cycle before");
+  assert property (@(posedge clk) disable iff (!rst_n) bind_err |-> bound_valid)
+  else $error("bind_err without a binding result");
+  a_bound_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_valid |-> sent[bound_tag])
+  else $error("binding result for a slot with no binding sent");
   a_ret_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> bound[ret_tag])
   else $error("retire pulse for a slot that is not bound");

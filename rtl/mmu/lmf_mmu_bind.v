@@ -1,4 +1,4 @@
-// Bind stepper: turns a dispatched micro-operation into one control step per operand limb.
+// Bind stepper: takes one micro-operation per cycle and sends one control step per operand limb.
 `include "lmf_defs.vh"
 `include "lmf_mmu_defs.vh"
 
@@ -18,7 +18,10 @@ module lmf_mmu_bind #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`LMF_UOP_W-1:0] bind_uop,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                  bind_err,
+    output wire                  result_valid,
+    output wire [`LMF_TAG_W-1:0] result_tag,
+    output wire                  result_err,
+    output wire                  result_unmapped, // a source limb had no version
 
     input wire [`LMF_WINDOW*`LMF_MMU_SLOT_STATE_W-1:0] slot_state_flat,
     input wire [                        `LMF_CTXS-1:0] closing,
@@ -34,6 +37,7 @@ module lmf_mmu_bind #(
     output wire [`LMF_MMU_STEP_W-1:0] step,
     input  wire                       done_valid,
     input  wire                       done_err,
+    input  wire                       done_unmapped,
 
     // slot record
     output wire                          open_valid,
@@ -48,7 +52,7 @@ module lmf_mmu_bind #(
     output wire [        `LMF_TAG_W-1:0] bound_tag,
     output wire                          bound_err,
 
-    // a bind of this context is under way
+    // steps of this context are still to be sent
     output wire                  busy,
     output wire [`LMF_CTX_W-1:0] busy_ctx
 );
@@ -74,17 +78,35 @@ module lmf_mmu_bind #(
   localparam [2:0] PH_DST = 3'd3;
   localparam [2:0] PH_SCR = 3'd4;
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_STEP = 3'd1;
-  localparam [2:0] S_DRAIN = 3'd2;
-  localparam [2:0] S_SETTLE = 3'd3;
-  localparam [2:0] S_READY = 3'd4;
+  // HOLD REGISTER
+  // A micro-operation that cannot start at once waits here, so bind_ready comes from a register.
+  reg hold_valid_reg;
+  reg [TAG_W-1:0] hold_tag_reg;
+  reg [`LMF_OP_W-1:0] hold_op_reg;
+  reg [CTX_W-1:0] hold_ctx_reg;
+  reg [LOGN_W-1:0] hold_logn_reg;
+  reg [`LMF_CNT_W-1:0] hold_cnt_reg;
+  reg [PIDX_W-1:0] hold_pidx_reg;
+  reg [PIDX_W-1:0] hold_imm_pidx_reg;
+  reg [HANDLE_W-1:0] hold_base_reg[0:3];
+
+  wire [TAG_W-1:0] src_tag = hold_valid_reg ? hold_tag_reg : bind_tag;
+  wire [CTX_W-1:0] uop_ctx = hold_valid_reg ? hold_ctx_reg : `LMF_UOP_CTX(bind_uop);
+  wire [LOGN_W-1:0] uop_logn = hold_valid_reg ? hold_logn_reg : `LMF_UOP_LOGN(bind_uop);
+  wire [`LMF_CNT_W-1:0] uop_cnt = hold_valid_reg ? hold_cnt_reg : `LMF_UOP_CNT(bind_uop);
+  wire [PIDX_W-1:0] uop_pidx = hold_valid_reg ? hold_pidx_reg : `LMF_UOP_PIDX(bind_uop);
+  wire [ PIDX_W-1:0] uop_imm_pidx = hold_valid_reg ? hold_imm_pidx_reg :
+      bind_uop[`LMF_UOP_IMM_LSB+:PIDX_W];
+  wire [HANDLE_W-1:0] uop_src0 = hold_valid_reg ? hold_base_reg[0] : `LMF_UOP_SRC0(bind_uop);
+  wire [HANDLE_W-1:0] uop_src1 = hold_valid_reg ? hold_base_reg[1] : `LMF_UOP_SRC1(bind_uop);
+  wire [HANDLE_W-1:0] uop_src2 = hold_valid_reg ? hold_base_reg[2] : `LMF_UOP_SRC2(bind_uop);
+  wire [HANDLE_W-1:0] uop_dst = hold_valid_reg ? hold_base_reg[3] : `LMF_UOP_DST(bind_uop);
 
   // DECODE
-  wire [`LMF_OP_W-1:0] op = `LMF_UOP_OP(bind_uop);
-  reg  [          1:0] shape                      [0:4];
-  reg                  is_free;
-  reg                  is_bconv;
+  wire [`LMF_OP_W-1:0] op = hold_valid_reg ? hold_op_reg : `LMF_UOP_OP(bind_uop);
+  reg [1:0] shape[0:4];
+  reg is_free;
+  reg is_bconv;
 
   always @* begin
     shape[0] = NONE;
@@ -156,11 +178,9 @@ module lmf_mmu_bind #(
     endcase
   end
 
-  wire    [  CTX_W-1:0] uop_ctx = `LMF_UOP_CTX(bind_uop);
-  wire    [ LOGN_W-1:0] uop_logn = `LMF_UOP_LOGN(bind_uop);
-  wire    [COUNT_W-1:0] run_limbs = {1'b0, `LMF_UOP_CNT(bind_uop)} + 4'd1;
+  wire    [COUNT_W-1:0] run_limbs = {1'b0, uop_cnt} + 4'd1;
   wire                  shut = closing[uop_ctx];
-  reg     [COUNT_W-1:0] count_of                                          [0:4];
+  reg     [COUNT_W-1:0] count_of                           [0:4];
   reg     [        4:0] has;
   integer               k;
 
@@ -176,8 +196,10 @@ module lmf_mmu_bind #(
   wire [4:0] charged_limbs = (is_free ? 5'd0 : {1'b0, count_of[3]}) + {1'b0, count_of[4]};
   wire [NEED_W-1:0] need = {{(NEED_W - 5) {1'b0}}, charged_limbs} << page_shift;
 
-  // STATE
-  reg [2:0] state_reg;
+  // CURRENT MICRO-OPERATION
+  reg cur_valid_reg;
+  reg cur_steps_reg;  // it has limbs to bind
+  reg cur_first_reg;
   reg [TAG_W-1:0] tag_reg;
   reg [CTX_W-1:0] ctx_reg;
   reg [LOGN_W-1:0] logn_reg;
@@ -189,13 +211,6 @@ module lmf_mmu_bind #(
   reg [COUNT_W-1:0] count_reg[0:4];
   reg [2:0] phase_reg;
   reg [2:0] limb_reg;
-  reg [4:0] pending_reg;
-  reg err_reg;
-  reg err_out_reg;
-
-  wire [STATE_W-1:0] tag_state = slot_state_flat[bind_tag*STATE_W+:STATE_W];
-  wire start = (state_reg == S_IDLE) && bind_valid && init_done && (tag_state == `LMF_MMU_SLOT_FREE);
-  wire [4:0] start_has = has;
 
   // first phase with limbs, and the one after the current phase
   function [2:0] first_phase;
@@ -219,9 +234,50 @@ module lmf_mmu_bind #(
   wire [2:0] next_phase = first_phase(later_mask);
   wire last_limb = ({1'b0, limb_reg} + 4'd1) == count_reg[phase_reg];
   wire needs_version = (phase_reg == PH_SCR) || ((phase_reg == PH_DST) && !is_free_reg);
-  wire stepping = (state_reg == S_STEP) && (!needs_version || vid_valid);
+  wire stepping = cur_valid_reg && cur_steps_reg && (!needs_version || vid_valid);
   wire fire = stepping && step_ready;
   wire last_step = last_limb && (next_phase == 3'd5);
+
+  // A micro-operation with nothing to bind still spends one cycle here, so that its result takes
+  // the same path and the same latency as the last step of any other.
+  wire advance = cur_valid_reg && (!cur_steps_reg || fire);
+  wire advance_last = advance && (!cur_steps_reg || last_step);
+
+  // START
+  wire [STATE_W-1:0] tag_state = slot_state_flat[src_tag*STATE_W+:STATE_W];
+  wire src_valid = hold_valid_reg || bind_valid;
+  wire start = src_valid && init_done && (tag_state == `LMF_MMU_SLOT_FREE) &&
+      (!cur_valid_reg || advance_last);
+  wire transfer = bind_valid && !hold_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg    <= 1'b0;
+      hold_tag_reg      <= {TAG_W{1'b0}};
+      hold_op_reg       <= {`LMF_OP_W{1'b0}};
+      hold_ctx_reg      <= {CTX_W{1'b0}};
+      hold_logn_reg     <= {LOGN_W{1'b0}};
+      hold_cnt_reg      <= {`LMF_CNT_W{1'b0}};
+      hold_pidx_reg     <= {PIDX_W{1'b0}};
+      hold_imm_pidx_reg <= {PIDX_W{1'b0}};
+      for (k = 0; k < 4; k = k + 1) hold_base_reg[k] <= {HANDLE_W{1'b0}};
+    end else if (transfer && !start) begin
+      hold_valid_reg    <= 1'b1;
+      hold_tag_reg      <= bind_tag;
+      hold_op_reg       <= `LMF_UOP_OP(bind_uop);
+      hold_ctx_reg      <= `LMF_UOP_CTX(bind_uop);
+      hold_logn_reg     <= `LMF_UOP_LOGN(bind_uop);
+      hold_cnt_reg      <= `LMF_UOP_CNT(bind_uop);
+      hold_pidx_reg     <= `LMF_UOP_PIDX(bind_uop);
+      hold_imm_pidx_reg <= bind_uop[`LMF_UOP_IMM_LSB+:PIDX_W];
+      hold_base_reg[0]  <= `LMF_UOP_SRC0(bind_uop);
+      hold_base_reg[1]  <= `LMF_UOP_SRC1(bind_uop);
+      hold_base_reg[2]  <= `LMF_UOP_SRC2(bind_uop);
+      hold_base_reg[3]  <= `LMF_UOP_DST(bind_uop);
+    end else if (start) begin
+      hold_valid_reg <= 1'b0;
+    end
+  end
 
   // STEP
   reg [STEP_W-1:0] step_word;
@@ -252,76 +308,138 @@ module lmf_mmu_bind #(
   assign vid_pop    = fire && needs_version;
 
   // SEQUENCE
-  wire transfer = (state_reg == S_READY) && bind_valid;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= S_IDLE;
-      tag_reg      <= {TAG_W{1'b0}};
-      ctx_reg      <= {CTX_W{1'b0}};
-      logn_reg     <= {LOGN_W{1'b0}};
-      pidx_reg     <= {PIDX_W{1'b0}};
-      imm_pidx_reg <= {PIDX_W{1'b0}};
-      is_bconv_reg <= 1'b0;
-      is_free_reg  <= 1'b0;
-      phase_reg    <= PH_SRC0;
-      limb_reg     <= 3'd0;
-      pending_reg  <= 5'd0;
-      err_reg      <= 1'b0;
-      err_out_reg  <= 1'b0;
+      cur_valid_reg <= 1'b0;
+      cur_steps_reg <= 1'b0;
+      cur_first_reg <= 1'b0;
+      tag_reg       <= {TAG_W{1'b0}};
+      ctx_reg       <= {CTX_W{1'b0}};
+      logn_reg      <= {LOGN_W{1'b0}};
+      pidx_reg      <= {PIDX_W{1'b0}};
+      imm_pidx_reg  <= {PIDX_W{1'b0}};
+      is_bconv_reg  <= 1'b0;
+      is_free_reg   <= 1'b0;
+      phase_reg     <= PH_SRC0;
+      limb_reg      <= 3'd0;
       for (k = 0; k < 4; k = k + 1) base_reg[k] <= {HANDLE_W{1'b0}};
       for (k = 0; k < 5; k = k + 1) count_reg[k] <= {COUNT_W{1'b0}};
-    end else begin
-      err_out_reg <= transfer && err_reg;
-      pending_reg <= pending_reg + {4'd0, fire} - {4'd0, done_valid};
-      if (done_valid && done_err) err_reg <= 1'b1;
-      case (state_reg)
-        S_IDLE: begin
-          if (start) begin
-            tag_reg      <= bind_tag;
-            ctx_reg      <= uop_ctx;
-            logn_reg     <= uop_logn;
-            pidx_reg     <= `LMF_UOP_PIDX(bind_uop);
-            imm_pidx_reg <= bind_uop[`LMF_UOP_IMM_LSB+:PIDX_W];
-            is_bconv_reg <= is_bconv;
-            is_free_reg  <= is_free;
-            base_reg[0]  <= `LMF_UOP_SRC0(bind_uop);
-            base_reg[1]  <= `LMF_UOP_SRC1(bind_uop);
-            base_reg[2]  <= `LMF_UOP_SRC2(bind_uop);
-            base_reg[3]  <= `LMF_UOP_DST(bind_uop);
-            for (k = 0; k < 5; k = k + 1) count_reg[k] <= count_of[k];
-            phase_reg <= first_phase(start_has);
-            limb_reg  <= 3'd0;
-            err_reg   <= 1'b0;
-            state_reg <= (start_has == 5'd0) ? S_SETTLE : S_STEP;
-          end
-        end
-        S_STEP: begin
-          if (fire) begin
-            if (last_step) begin
-              state_reg <= S_DRAIN;
-            end else if (last_limb) begin
-              phase_reg <= next_phase;
-              limb_reg  <= 3'd0;
-            end else begin
-              limb_reg <= limb_reg + 3'd1;
-            end
-          end
-        end
-        // Results come back from stage 1. The directory clears of the last steps land one cycle
-        // after that, so one more cycle passes before ready.
-        S_DRAIN: begin
-          if ((pending_reg == 5'd0) || ((pending_reg == 5'd1) && done_valid)) state_reg <= S_SETTLE;
-        end
-        S_SETTLE: state_reg <= S_READY;
-        S_READY:  if (transfer) state_reg <= S_IDLE;
-        default:  state_reg <= S_IDLE;
-      endcase
+    end else if (start) begin
+      cur_valid_reg <= 1'b1;
+      cur_steps_reg <= (has != 5'd0);
+      cur_first_reg <= 1'b1;
+      tag_reg       <= src_tag;
+      ctx_reg       <= uop_ctx;
+      logn_reg      <= uop_logn;
+      pidx_reg      <= uop_pidx;
+      imm_pidx_reg  <= uop_imm_pidx;
+      is_bconv_reg  <= is_bconv;
+      is_free_reg   <= is_free;
+      base_reg[0]   <= uop_src0;
+      base_reg[1]   <= uop_src1;
+      base_reg[2]   <= uop_src2;
+      base_reg[3]   <= uop_dst;
+      for (k = 0; k < 5; k = k + 1) count_reg[k] <= count_of[k];
+      phase_reg <= first_phase(has);
+      limb_reg  <= 3'd0;
+    end else if (advance_last) begin
+      cur_valid_reg <= 1'b0;
+    end else if (fire) begin
+      cur_first_reg <= 1'b0;
+      if (last_limb) begin
+        phase_reg <= next_phase;
+        limb_reg  <= 3'd0;
+      end else begin
+        limb_reg <= limb_reg + 3'd1;
+      end
     end
   end
 
-  assign bind_ready = (state_reg == S_READY);
-  assign bind_err   = err_out_reg;
+  // RESULTS
+  // A step's result comes back from stage 1 two cycles after it was taken. Markers follow each
+  // step along, so errors gather per micro-operation. The bound state and the bind table copy of
+  // the translation ports both land one cycle after the last result, and the scoreboard is told
+  // one cycle after that.
+  reg              mark1_valid_reg;
+  reg              mark1_step_reg;
+  reg              mark1_first_reg;
+  reg              mark1_last_reg;
+  reg  [TAG_W-1:0] mark1_tag_reg;
+  reg              mark2_valid_reg;
+  reg              mark2_step_reg;
+  reg              mark2_first_reg;
+  reg              mark2_last_reg;
+  reg  [TAG_W-1:0] mark2_tag_reg;
+  reg              err_reg;
+  reg              unmapped_reg;
+  reg              bound_valid_reg;
+  reg  [TAG_W-1:0] bound_tag_reg;
+  reg              bound_err_reg;
+  reg              bound_unmapped_reg;
+  reg              result_valid_reg;
+  reg  [TAG_W-1:0] result_tag_reg;
+  reg              result_err_reg;
+  reg              result_unmapped_reg;
+
+  wire             mark2_err = mark2_step_reg && done_valid && done_err;
+  wire             mark2_unmapped = mark2_step_reg && done_valid && done_unmapped;
+  wire             err_sum = (!mark2_first_reg && err_reg) || mark2_err;
+  wire             unmapped_sum = (!mark2_first_reg && unmapped_reg) || mark2_unmapped;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark1_valid_reg     <= 1'b0;
+      mark1_step_reg      <= 1'b0;
+      mark1_first_reg     <= 1'b0;
+      mark1_last_reg      <= 1'b0;
+      mark1_tag_reg       <= {TAG_W{1'b0}};
+      mark2_valid_reg     <= 1'b0;
+      mark2_step_reg      <= 1'b0;
+      mark2_first_reg     <= 1'b0;
+      mark2_last_reg      <= 1'b0;
+      mark2_tag_reg       <= {TAG_W{1'b0}};
+      err_reg             <= 1'b0;
+      unmapped_reg        <= 1'b0;
+      bound_valid_reg     <= 1'b0;
+      bound_tag_reg       <= {TAG_W{1'b0}};
+      bound_err_reg       <= 1'b0;
+      bound_unmapped_reg  <= 1'b0;
+      result_valid_reg    <= 1'b0;
+      result_tag_reg      <= {TAG_W{1'b0}};
+      result_err_reg      <= 1'b0;
+      result_unmapped_reg <= 1'b0;
+    end else begin
+      mark1_valid_reg <= advance;
+      mark1_step_reg  <= fire;
+      mark1_first_reg <= cur_first_reg;
+      mark1_last_reg  <= advance_last;
+      mark1_tag_reg   <= tag_reg;
+      mark2_valid_reg <= mark1_valid_reg;
+      mark2_step_reg  <= mark1_step_reg;
+      mark2_first_reg <= mark1_first_reg;
+      mark2_last_reg  <= mark1_last_reg;
+      mark2_tag_reg   <= mark1_tag_reg;
+      if (mark2_valid_reg) begin
+        err_reg      <= err_sum;
+        unmapped_reg <= unmapped_sum;
+      end
+
+      bound_valid_reg     <= mark2_valid_reg && mark2_last_reg;
+      bound_tag_reg       <= mark2_tag_reg;
+      bound_err_reg       <= err_sum;
+      bound_unmapped_reg  <= unmapped_sum;
+      result_valid_reg    <= bound_valid_reg;
+      result_tag_reg      <= bound_tag_reg;
+      result_err_reg      <= bound_valid_reg && bound_err_reg;
+      result_unmapped_reg <= bound_unmapped_reg;
+    end
+  end
+
+  assign bind_ready      = !hold_valid_reg;
+  assign result_valid    = result_valid_reg;
+  assign result_tag      = result_tag_reg;
+  assign result_err      = result_err_reg;
+  assign result_unmapped = result_unmapped_reg;
 
   // SLOT RECORD
   reg [5*COUNT_W-1:0] counts_packed;
@@ -330,18 +448,18 @@ module lmf_mmu_bind #(
   end
 
   assign open_valid  = start;
-  assign open_tag    = bind_tag;
+  assign open_tag    = src_tag;
   assign open_ctx    = uop_ctx;
   assign open_logn   = uop_logn;
   assign open_free   = is_free;
   assign open_counts = counts_packed;
-  assign open_dst    = `LMF_UOP_DST(bind_uop);
+  assign open_dst    = uop_dst;
   assign open_need   = need;
-  assign bound_valid = transfer;
-  assign bound_tag   = tag_reg;
-  assign bound_err   = err_reg || (done_valid && done_err);
+  assign bound_valid = bound_valid_reg;
+  assign bound_tag   = bound_tag_reg;
+  assign bound_err   = bound_err_reg;
 
-  assign busy        = (state_reg != S_IDLE);
+  assign busy        = cur_valid_reg && cur_steps_reg;
   assign busy_ctx    = ctx_reg;
 
 endmodule

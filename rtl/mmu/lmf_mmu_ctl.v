@@ -595,7 +595,7 @@ module lmf_mmu_ctl #(
   end
 
   // The xlt copy of the bind table is written one cycle after this one. Translations only follow
-  // the bind handshake, which waits for that write.
+  // the bind result, which waits for that write.
   assign bt_wr_valid  = bt_out_valid_reg;
   assign bt_wr_addr   = bt_out_addr_reg;
   assign bt_wr_code   = bt_out_code_reg;

@@ -104,7 +104,10 @@ module lmf_mmu_ret (
   reg  [         2:0] phase_reg;
   reg  [         2:0] limb_reg;
 
-  wire                load = !active_reg && ((|undo) || queue_valid);
+  wire                finish;
+  // The next retire loads in the cycle the last one finishes, so retires with nothing to drop
+  // go at one per cycle.
+  wire                load = (!active_reg || finish) && ((|undo) || queue_valid);
   wire                load_undo = |undo;
   wire [   TAG_W-1:0] load_tag = load_undo ? undo_tag : queue_data[TAG_W-1:0];
   wire                load_commit = !load_undo && queue_data[TAG_W];
@@ -146,7 +149,7 @@ module lmf_mmu_ret (
   wire last_limb = ({1'b0, limb_reg} + 4'd1) == count_reg[phase_reg];
   wire stepping = active_reg && (phase_reg != PH_NONE);
   wire fire = stepping && step_ready;
-  wire       finish = active_reg && ((phase_reg == PH_NONE) || (fire && last_limb && (next_phase == PH_NONE)));
+  assign finish = active_reg && ((phase_reg == PH_NONE) || (fire && last_limb && (next_phase == PH_NONE)));
 
   always @(posedge clk) begin
     if (!rst_n) begin

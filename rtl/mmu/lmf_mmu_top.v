@@ -18,6 +18,8 @@ module lmf_mmu_top #(
     output wire                    bind_ready,
     input  wire [  `LMF_TAG_W-1:0] bind_tag,
     input  wire [  `LMF_UOP_W-1:0] bind_uop,
+    output wire                    bound_valid,
+    output wire [  `LMF_TAG_W-1:0] bound_tag,
     output wire                    bind_err,
     output wire [`LMF_FAULT_W-1:0] bind_err_code,
     input  wire                    rsv_req_valid,
@@ -122,9 +124,9 @@ module lmf_mmu_top #(
   wire [          5*COUNT_W-1:0] open_counts;
   wire [      `LMF_HANDLE_W-1:0] open_dst;
   wire [             NEED_W-1:0] open_need;
-  wire                           bound_valid;
-  wire [              TAG_W-1:0] bound_tag;
-  wire                           bound_err;
+  wire                           record_bound_valid;
+  wire [              TAG_W-1:0] record_bound_tag;
+  wire                           record_bound_err;
   wire                           claim_ret_valid;
   wire [              TAG_W-1:0] claim_ret_tag;
   wire                           claim_undo_valid;
@@ -148,9 +150,9 @@ module lmf_mmu_top #(
       .open_counts     (open_counts),
       .open_dst        (open_dst),
       .open_need       (open_need),
-      .bound_valid     (bound_valid),
-      .bound_tag       (bound_tag),
-      .bound_err       (bound_err),
+      .bound_valid     (record_bound_valid),
+      .bound_tag       (record_bound_tag),
+      .bound_err       (record_bound_err),
       .claim_ret_valid (claim_ret_valid),
       .claim_ret_tag   (claim_ret_tag),
       .claim_undo_valid(claim_undo_valid),
@@ -253,6 +255,7 @@ module lmf_mmu_top #(
   wire              bind_done_unmapped;
   wire              bind_busy;
   wire [ CTX_W-1:0] bind_busy_ctx;
+  wire              bind_unmapped;
 
   lmf_mmu_bind #(
       .LANES(LANES)
@@ -264,7 +267,10 @@ module lmf_mmu_top #(
       .bind_ready     (bind_ready_int),
       .bind_tag       (bind_tag),
       .bind_uop       (bind_uop),
-      .bind_err       (bind_err),
+      .result_valid   (bound_valid),
+      .result_tag     (bound_tag),
+      .result_err     (bind_err),
+      .result_unmapped(bind_unmapped),
       .slot_state_flat(slot_state_flat),
       .closing        (closing),
       .vid_valid      (vid_head_valid && !vid_bad),
@@ -275,6 +281,7 @@ module lmf_mmu_top #(
       .step           (bind_step),
       .done_valid     (bind_done_valid),
       .done_err       (bind_done_err),
+      .done_unmapped  (bind_done_unmapped),
       .open_valid     (open_valid),
       .open_tag       (open_tag),
       .open_ctx       (open_ctx),
@@ -283,9 +290,9 @@ module lmf_mmu_top #(
       .open_counts    (open_counts),
       .open_dst       (open_dst),
       .open_need      (open_need),
-      .bound_valid    (bound_valid),
-      .bound_tag      (bound_tag),
-      .bound_err      (bound_err),
+      .bound_valid    (record_bound_valid),
+      .bound_tag      (record_bound_tag),
+      .bound_err      (record_bound_err),
       .busy           (bind_busy),
       .busy_ctx       (bind_busy_ctx)
   );
@@ -640,17 +647,8 @@ module lmf_mmu_top #(
   assign fatal     = fatal_reg;
 
   // BIND ERROR CODE
-  // An unmapped source limb anywhere in the bind outranks a degree or prime mismatch. The flag is
-  // cleared as the next bind opens, which is no earlier than the cycle in which bind_err is high.
-  reg bind_unmapped_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) bind_unmapped_reg <= 1'b0;
-    else if (open_valid) bind_unmapped_reg <= 1'b0;
-    else if (bind_done_unmapped) bind_unmapped_reg <= 1'b1;
-  end
-
-  assign bind_err_code = bind_unmapped_reg ? `LMF_FAULT_UNMAPPED : `LMF_FAULT_PARAM;
+  // An unmapped source limb anywhere in the bind outranks a degree or prime mismatch.
+  assign bind_err_code = bind_unmapped ? `LMF_FAULT_UNMAPPED : `LMF_FAULT_PARAM;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_top = ^{

@@ -77,6 +77,8 @@ module lmf_sb_top (
     input  wire                    bind_ready,
     output wire [  `LMF_TAG_W-1:0] bind_tag,
     output wire [  `LMF_UOP_W-1:0] bind_uop,
+    input  wire                    bound_valid,
+    input  wire [  `LMF_TAG_W-1:0] bound_tag,
     input  wire                    bind_err,
     input  wire [`LMF_FAULT_W-1:0] bind_err_code,
     output wire                    rsv_req_valid,
@@ -297,13 +299,12 @@ module lmf_sb_top (
   reg              bind_valid_reg;
   reg  [TAG_W-1:0] bind_tag_reg;
   reg  [UOP_W-1:0] bind_uop_reg;
-  reg              check_valid_reg;
-  reg  [TAG_W-1:0] check_tag_reg;
   wire             alloc;
   wire [SLOTS-1:0] alloc_slot;
 
   // The bind port is one register, so dispatch stalls while bind_ready is low. The credit is
   // looked up only with a dispatch offered, because the context field is unknown before the first.
+  // The binding result comes back later by tag, and the entry waits in the bind phase until then.
   assign disp_ready = rst_n && (|free_slot) && (!disp_valid || credit_reg[new_ctx]) &&
       (!bind_valid_reg || bind_ready);
   assign alloc = disp_valid && disp_ready;
@@ -311,10 +312,8 @@ module lmf_sb_top (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bind_valid_reg  <= 1'b0;
-      bind_tag_reg    <= {TAG_W{1'b0}};
-      check_valid_reg <= 1'b0;
-      check_tag_reg   <= {TAG_W{1'b0}};
+      bind_valid_reg <= 1'b0;
+      bind_tag_reg   <= {TAG_W{1'b0}};
     end else begin
       if (alloc) begin
         bind_valid_reg <= 1'b1;
@@ -322,8 +321,6 @@ module lmf_sb_top (
       end else if (bind_ready) begin
         bind_valid_reg <= 1'b0;
       end
-      check_valid_reg <= bind_valid_reg && bind_ready;
-      check_tag_reg   <= bind_tag_reg;
     end
   end
 
@@ -344,7 +341,7 @@ module lmf_sb_top (
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_check
       localparam [TAG_W-1:0] INDEX = i;
-      assign check_slot[i] = check_valid_reg && (check_tag_reg == INDEX);
+      assign check_slot[i] = bound_valid && (bound_tag == INDEX);
       assign bind_ok[i] = check_slot[i] && !bind_err;
       assign bind_fail[i] = check_slot[i] && bind_err;
     end
@@ -442,7 +439,7 @@ module lmf_sb_top (
 
       assign add = alloc && (new_ctx == CTX_INDEX);
       assign sub_retire = (|retire_grant) && (retire_ctx == CTX_INDEX);
-      assign sub_fail = check_valid_reg && bind_err && (fail_ctx == CTX_INDEX);
+      assign sub_fail = bound_valid && bind_err && (fail_ctx == CTX_INDEX);
       assign leave_ctx[c] = sub_retire || sub_fail;
 
       always @* begin
@@ -684,8 +681,8 @@ module lmf_sb_top (
       .slot_ctx     (slot_ctx),
       .slot_uop     (slot_uop),
       .slot_tried   (slot_tried),
-      .check_valid  (check_valid_reg),
-      .check_tag    (check_tag_reg),
+      .check_valid  (bound_valid),
+      .check_tag    (bound_tag),
       .bind_err     (bind_err),
       .bind_err_code(bind_err_code),
       .fail_ctx     (fail_ctx),

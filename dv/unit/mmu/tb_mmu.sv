@@ -84,6 +84,8 @@ module tb_mmu;
   reg [`LMF_PAGE_W-1:0] own_req_page_r = 0;
 
   wire bind_ready;
+  wire bound_valid;
+  wire [`LMF_TAG_W-1:0] bound_tag;
   wire bind_err;
   wire [`LMF_FAULT_W-1:0] bind_err_code;
   wire rsv_req_ready;
@@ -119,6 +121,8 @@ module tb_mmu;
       .bind_ready       (bind_ready),
       .bind_tag         (bind_tag_r),
       .bind_uop         (bind_uop_r),
+      .bound_valid      (bound_valid),
+      .bound_tag        (bound_tag),
       .bind_err         (bind_err),
       .bind_err_code    (bind_err_code),
       .rsv_req_valid    (rsv_req_valid_r),
@@ -218,6 +222,7 @@ module tb_mmu;
   integer sl_round[0:SLOTS-1];
   integer sl_commit[0:SLOTS-1];
   integer sl_err_ret[0:SLOTS-1];
+  integer sl_bind_err[0:SLOTS-1];  // expected result of the bind in flight
   integer serial_next = 1;
 
   // TRANSLATION QUEUES
@@ -237,9 +242,8 @@ module tb_mmu;
   integer o_tail[0:PORTS-1];
 
   // handshake bookkeeping
-  integer bind_slot = NONE;
+  integer bind_slot = NONE;  // offered on the bind port
   integer bind_expect_err = 0;
-  integer bind_err_due = 0;
   integer rsv_slot = NONE;
   integer rsv_sent = 0;
   integer adm_cx = NONE;
@@ -252,6 +256,7 @@ module tb_mmu;
   integer own_checking = 0;
   integer pause = 0;
   integer probing = 0;  // the fault probe at the end drives the bind port
+  integer rating = 0;  // the rate cases at the end drive the bind and retire ports
   integer quiet_start = 0;
   integer quiet_page = 0;
   integer next_quiet = QUIET_EVERY;
@@ -727,6 +732,7 @@ module tb_mmu;
         sl_pend[i] = 0;
         sl_out[i] = 0;
         sl_serial[i] = 0;
+        sl_bind_err[i] = NONE;
         for (j = 0; j < lim_five; j = j + 1) sl_cnt[i*5+j] = 0;
       end
       for (i = 0; i < lim_ports; i = i + 1) begin
@@ -736,7 +742,6 @@ module tb_mmu;
         o_tail[i] = 0;
       end
       bind_slot = NONE;
-      bind_err_due = 0;
       rsv_slot = NONE;
       rsv_sent = 0;
       adm_cx = NONE;
@@ -776,7 +781,7 @@ module tb_mmu;
 
   always @(posedge clk) begin
     // defaults for pulses
-    ret_valid_r <= 1'b0;
+    if (!rating) ret_valid_r <= 1'b0;
     own_req_valid_r <= 1'b0;
 
     if (reset_hold > 0) begin
@@ -811,8 +816,8 @@ module tb_mmu;
       end
     end else if (!rst_n) begin
       // nothing is offered while in reset
-    end else if (probing) begin
-      // the fault probe owns the ports
+    end else if (probing || rating) begin
+      // the fault probe and the rate cases own the ports
     end else if ((cycle == RESET_AT) && !reset_done) begin
       reset_done = 1;
       reset_hold = 3;
@@ -829,28 +834,35 @@ module tb_mmu;
     end else begin
 
       // BIND HANDSHAKE
-      if (bind_err_due) begin
-        bind_err_due = 0;
-        if (bind_err !== (bind_expect_err != 0)) fail("bind_err differs from the model");
-        else if (bind_err && (bind_err_code !== ((bind_expect_err == BAD_UNMAPPED) ? `LMF_FAULT_UNMAPPED : `LMF_FAULT_PARAM)))
-          fail("bind_err_code differs from the model");
+      // A bind result comes back by tag some cycles after the transfer.
+      if (bound_valid) begin
+        s = bound_tag;
+        if ((sl_state[s] != E_BINDING) || (sl_bind_err[s] == NONE)) begin
+          fail("bind result without a bind");
+        end else begin
+          if (bind_err !== (sl_bind_err[s] != 0)) fail("bind_err differs from the model");
+          else if (bind_err && (bind_err_code !== ((sl_bind_err[s] == BAD_UNMAPPED) ? `LMF_FAULT_UNMAPPED : `LMF_FAULT_PARAM)))
+            fail("bind_err_code differs from the model");
+          if (sl_bind_err[s]) begin
+            sl_state[s] = E_ERRRET;
+            sl_err_ret[s] = rnd(2);
+          end else begin
+            sl_state[s] = E_BOUND;
+          end
+          sl_bind_err[s] = NONE;
+        end
       end else if (bind_err) begin
-        fail("bind_err without a bind");
+        fail("bind_err without a bind result");
       end
       if (bind_valid_r && bind_ready) begin
         s = bind_slot;
         bind_valid_r <= 1'b0;
         bind_slot = NONE;
         n_bind = n_bind + 1;
-        bind_err_due = 1;
+        sl_bind_err[s] = bind_expect_err;
         if (bind_expect_err) begin
           n_bind_err = n_bind_err + 1;
           if (bind_expect_err == BAD_PARAM) n_bind_param = n_bind_param + 1;
-          sl_state[s] = E_ERRRET;
-          sl_err_ret[s] = rnd(2);
-          if (!cx_kill_req[sl_cx[s]]) cx_kill_req[sl_cx[s]] = 1;
-        end else begin
-          sl_state[s] = E_BOUND;
         end
       end
 
@@ -1026,7 +1038,7 @@ module tb_mmu;
       if (pause) begin
         any_out = (bind_slot != NONE) || (rsv_slot != NONE) || (jrel_cx != NONE) || (kill_cx != NONE);
         for (j = 0; j < lim_slots; j = j + 1) begin
-          if ((sl_state[j] == E_ISSUED) || (sl_state[j] == E_DONE) || (sl_state[j] == E_DROP) ||
+          if ((sl_state[j] == E_BINDING) || (sl_state[j] == E_ISSUED) || (sl_state[j] == E_DONE) || (sl_state[j] == E_DROP) ||
               (sl_state[j] == E_ERRRET) || (sl_state[j] == E_RSV)) any_out = 1;
         end
         for (j = 0; j < lim_ctx; j = j + 1) if (cx_kill_req[j] || (cx_state[j] == C_KILL)) any_out = 1;
@@ -1087,7 +1099,9 @@ module tb_mmu;
           default: ;
         endcase
         // start a requested kill once no bind of the context is under way
-        if (cx_kill_req[j] && (kill_cx == NONE) && ((bind_slot == NONE) || (sl_cx[bind_slot] != j)) &&
+        k = 0;
+        for (s = 0; s < lim_slots; s = s + 1) if ((sl_state[s] == E_BINDING) && (sl_cx[s] == j)) k = 1;
+        if (cx_kill_req[j] && (kill_cx == NONE) && (k == 0) &&
             ((rsv_slot == NONE) || (sl_cx[rsv_slot] != j)) && (cx_state[j] != C_JREL) && (cx_state[j] != C_ADMIT)) begin
           kill_cx = j;
           kill_start = cycle;
@@ -1201,7 +1215,7 @@ module tb_mmu;
       end
 
       // DISPATCH: one new micro-operation when the bind port is free
-      if ((bind_slot == NONE) && !bind_err_due && !pause) begin
+      if ((bind_slot == NONE) && !pause) begin
         cx = rnd(NCTX);
         s = rnd(SLOTS);
         olds = 0;
@@ -1318,6 +1332,8 @@ module tb_mmu;
           bind_expect_err = bind_bad(cx, op, limbs, logn, base0, base1, base2, (op == OP_BCONV) ? 1 : 0, bad_pidx);
           for (j = 0; j < lim_five; j = j + 1) sl_cnt[s*5+j] = 0;
           if (!bind_expect_err) model_bind(s);
+          // A refused bind faults its context, so nothing more of the context is offered.
+          else cx_kill_req[cx] = 1;
         end
       end
     end
@@ -1337,6 +1353,153 @@ module tb_mmu;
       probe_info = flt_info;
     end
   end
+
+  // RATE CASES
+  // Binds go back to back on the port. A micro-operation with nothing to bind must be taken in
+  // every cycle, and the limb steps of consecutive micro-operations must follow one another with
+  // no idle cycle between them.
+  integer rate_results = 0;
+  integer rate_errors = 0;
+  integer rate_unmapped = 0;
+  integer rate_first_result = NONE;
+  integer rate_last_result = NONE;
+  integer rate_steps = 0;
+  integer rate_first_step = NONE;
+  integer rate_last_step = NONE;
+  integer rate_first_bind = NONE;
+  integer rate_last_bind = NONE;
+  integer rate_ret_head = 0;
+  integer rate_ret_tail = 0;
+  integer rate_ret_tag[0:255];
+  integer rate_retire = 0;  // retire every clean result, in order, one per cycle
+  integer rate_result_err[0:SLOTS-1];
+  integer rate_result_code[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (rating) begin
+      if (bound_valid) begin
+        rate_results = rate_results + 1;
+        if (rate_first_result == NONE) rate_first_result = cycle;
+        rate_last_result = cycle;
+        rate_result_err[bound_tag] = bind_err;
+        rate_result_code[bound_tag] = bind_err_code;
+        if (bind_err) rate_errors = rate_errors + 1;
+        if (bind_err && (bind_err_code == `LMF_FAULT_UNMAPPED)) rate_unmapped = rate_unmapped + 1;
+        if (!bind_err) begin
+          rate_ret_tag[rate_ret_tail%256] = bound_tag;
+          rate_ret_tail = rate_ret_tail + 1;
+        end
+      end
+      if (dut.bind_step_valid && dut.bind_step_ready) begin
+        rate_steps = rate_steps + 1;
+        if (rate_first_step == NONE) rate_first_step = cycle;
+        rate_last_step = cycle;
+      end
+      ret_valid_r <= 1'b0;
+      if (rate_retire && (rate_ret_head != rate_ret_tail)) begin
+        ret_valid_r <= 1'b1;
+        ret_tag_r <= rate_ret_tag[rate_ret_head%256];
+        ret_commit_r <= 1'b0;
+        rate_ret_head = rate_ret_head + 1;
+      end
+    end
+  end
+
+  task automatic rate_reset;
+    begin
+      rate_results = 0;
+      rate_errors = 0;
+      rate_unmapped = 0;
+      rate_first_result = NONE;
+      rate_last_result = NONE;
+      rate_steps = 0;
+      rate_first_step = NONE;
+      rate_last_step = NONE;
+      rate_first_bind = NONE;
+      rate_last_bind = NONE;
+    end
+  endtask
+
+  task automatic rate_bind(input integer tag, input [`LMF_UOP_W-1:0] uop);
+    begin
+      bind_valid_r <= 1'b1;
+      bind_tag_r <= tag;
+      bind_uop_r <= uop;
+      @(posedge clk);
+      while (!bind_ready) @(posedge clk);
+      if (rate_first_bind == NONE) rate_first_bind = cycle;
+      rate_last_bind = cycle;
+    end
+  endtask
+
+  task automatic rate_drain(input integer results);
+    integer waited;
+    begin
+      bind_valid_r <= 1'b0;
+      waited = 0;
+      while ((rate_results < results) && (waited < 500)) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      rate_retire = 1;
+      while ((rate_ret_head != rate_ret_tail) && (waited < 1000)) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      repeat (60) @(posedge clk);
+      if (rate_results != results) fail("rate case lost a bind result");
+    end
+  endtask
+
+  task automatic rate_cases;
+    integer n;
+    integer c;
+    begin
+      rating = 1;
+      rate_retire = 1;
+
+      // NOPs of 8 contexts, 96 of them over the 32 tags, each retired as its result comes back
+      rate_reset;
+      for (n = 0; n < 96; n = n + 1) rate_bind(n % SLOTS, make_uop(n % 8, OP_NOP, 0, 10, 0, 0, 0, 0, 0, 0));
+      rate_drain(96);
+      $display("tb_mmu: rate, 96 NOPs taken in %0d cycles, results in %0d cycles",
+               rate_last_bind - rate_first_bind + 1, rate_last_result - rate_first_result + 1);
+      if (rate_last_bind - rate_first_bind != 95) fail("NOPs not taken at one per cycle");
+      if (rate_last_result - rate_first_result != 95) fail("NOP results not at one per cycle");
+      if (rate_errors != 0) fail("NOP bind refused");
+
+      // Each context loads four limbs and adds them to themselves in the next micro-operation, so
+      // the sources of the add must see the versions that the load bound a cycle before. Retires
+      // wait until every result is back, because retire steps go ahead of bind steps.
+      rate_reset;
+      rate_retire = 0;
+      for (c = 0; c < 8; c = c + 1) begin
+        rate_bind(2 * c, make_uop(c, OP_LOAD, 3, 10, 100, 0, 0, 0, 0, 0));
+        rate_bind(2 * c + 1, make_uop(c, OP_ADD, 3, 10, 110, 100, 100, 0, 0, 0));
+      end
+      rate_drain(16);
+      $display("tb_mmu: rate, %0d limb steps of 16 micro-operations sent in %0d cycles",
+               rate_steps, rate_last_step - rate_first_step + 1);
+      if (rate_steps != 8 * (4 + 12)) fail("limb steps missing");
+      if (rate_last_step - rate_first_step + 1 != rate_steps) fail("idle cycle between limb steps");
+      if (rate_errors != 0) fail("add right behind its load did not find the loaded versions");
+
+      // A FREE and a STORE of the freed handles right behind it, which must find them unmapped
+      rate_reset;
+      rate_retire = 0;
+      rate_bind(20, make_uop(3, OP_FREE, 3, 10, 110, 0, 0, 0, 0, 0));
+      rate_bind(21, make_uop(3, OP_STORE, 3, 10, 0, 110, 0, 0, 0, 0));
+      rate_drain(2);
+      if ((rate_result_err[20] != 0) || (rate_result_err[21] != 1) ||
+          (rate_result_code[21] != `LMF_FAULT_UNMAPPED))
+        fail("STORE right behind a FREE of its handles was not refused as unmapped");
+      if (rate_last_step - rate_first_step + 1 != rate_steps) fail("idle cycle between limb steps");
+
+      rate_retire = 0;
+      rating = 0;
+      if (fatal) fail("fatal raised in the rate cases");
+    end
+  endtask
 
   // FINISH
   initial begin
@@ -1363,6 +1526,7 @@ module tb_mmu;
     @(posedge clk);
     while (!bind_ready) @(posedge clk);
     bind_valid_r <= 1'b0;
+    while (!bound_valid) @(posedge clk);
     release dut.u_ctl.latest_bad_raw;
     repeat (40) @(posedge clk);
     if (probe_bind_errs != 1) fail("forced double error did not fail exactly one bind");
@@ -1371,6 +1535,8 @@ module tb_mmu;
     if (probe_info !== {`LMF_MMU_TBL_LATEST, 16'd0, cx_id[PROBE_CX][`LMF_CTX_W-1:0], PROBE_HANDLE[`LMF_HANDLE_W-1:0]})
       fail("fault detail does not name the latest word of the handle");
     if (fatal) fail("fatal raised by a source bind");
+    probing = 0;
+    rate_cases;
     $display("tb_mmu: binds %0d (refused %0d, %0d of them on a prime index), retires %0d (discarded %0d), kills %0d (quota %0d), releases %0d",
              n_bind, n_bind_err, n_bind_param, n_ret, n_discard, n_kill, n_quota_kill, n_jrel);
     $display("tb_mmu: translations %0d, allocations %0d, repeats %0d, reissues %0d, bad requests %0d",

@@ -51,7 +51,8 @@ module tb_mmu_cex_ref_bypass;
   reg own_req_valid = 0;
   reg [`LMF_PAGE_W-1:0] own_req_page = 0;
 
-  wire bind_ready, bind_err, rsv_req_ready, rsv_rsp_valid, rsv_rsp_fit, rsv_rsp_final;
+  wire [`LMF_TAG_W-1:0] bound_tag;
+  wire bind_ready, bound_valid, bind_err, rsv_req_ready, rsv_rsp_valid, rsv_rsp_fit, rsv_rsp_final;
   wire [PORTS-1:0] xlt_req_ready, xlt_rsp_valid, xlt_rsp_err;
   wire [PORTS*8*`LMF_PAGE_W-1:0] xlt_rsp_pages;
   wire adm_req_ready, jrel_ready, jrel_done, kill_ack;
@@ -74,6 +75,8 @@ module tb_mmu_cex_ref_bypass;
       .bind_ready       (bind_ready),
       .bind_tag         (bind_tag),
       .bind_uop         (bind_uop),
+      .bound_valid      (bound_valid),
+      .bound_tag        (bound_tag),
       .bind_err         (bind_err),
       .rsv_req_valid    (rsv_req_valid),
       .rsv_req_ready    (rsv_req_ready),
@@ -152,6 +155,7 @@ module tb_mmu_cex_ref_bypass;
       while (!bind_ready) @(posedge clk);
       bind_valid <= 1'b0;
       @(posedge clk);
+      while (!(bound_valid && (bound_tag == tag))) @(posedge clk);
       check(!bind_err, "bind refused");
     end
   endtask

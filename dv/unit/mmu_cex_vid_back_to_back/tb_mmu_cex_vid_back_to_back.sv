@@ -52,7 +52,8 @@ module tb_mmu_cex_vid_back_to_back;
   reg own_req_valid = 0;
   reg [`LMF_PAGE_W-1:0] own_req_page = 0;
 
-  wire bind_ready, bind_err, rsv_req_ready, rsv_rsp_valid, rsv_rsp_fit, rsv_rsp_final;
+  wire [`LMF_TAG_W-1:0] bound_tag;
+  wire bind_ready, bound_valid, bind_err, rsv_req_ready, rsv_rsp_valid, rsv_rsp_fit, rsv_rsp_final;
   wire [PORTS-1:0] xlt_req_ready, xlt_rsp_valid, xlt_rsp_err;
   wire [PORTS*8*`LMF_PAGE_W-1:0] xlt_rsp_pages;
   wire adm_req_ready, jrel_ready, jrel_done, kill_ack;
@@ -75,6 +76,8 @@ module tb_mmu_cex_vid_back_to_back;
       .bind_ready       (bind_ready),
       .bind_tag         (bind_tag),
       .bind_uop         (bind_uop),
+      .bound_valid      (bound_valid),
+      .bound_tag        (bound_tag),
       .bind_err         (bind_err),
       .rsv_req_valid    (rsv_req_valid),
       .rsv_req_ready    (rsv_req_ready),
@@ -153,6 +156,7 @@ module tb_mmu_cex_vid_back_to_back;
       while (!bind_ready) @(posedge clk);
       bind_valid <= 1'b0;
       @(posedge clk);
+      while (!(bound_valid && (bound_tag == tag))) @(posedge clk);
       check(!bind_err, "bind refused");
     end
   endtask
@@ -260,9 +264,25 @@ module tb_mmu_cex_vid_back_to_back;
     // take all but two version numbers
     for (t = 0; t < VERSIONS - 2; t = t + 1) do_bind(t, make_uop((t % 2) ? CTX_Y : CTX_X, OP_LOAD, 0, LOGN, 1, 0));
 
-    // the last two, one per context, on consecutive handshakes
-    do_bind(20, make_uop(CTX_X, OP_LOAD, 0, LOGN, 2, 0));
-    do_bind(21, make_uop(CTX_Y, OP_LOAD, 0, LOGN, 2, 0));
+    // the last two, one per context, in consecutive cycles, and both results after that
+    bind_valid <= 1'b1;
+    bind_tag <= 20;
+    bind_uop <= make_uop(CTX_X, OP_LOAD, 0, LOGN, 2, 0);
+    @(posedge clk);
+    while (!bind_ready) @(posedge clk);
+    bind_tag <= 21;
+    bind_uop <= make_uop(CTX_Y, OP_LOAD, 0, LOGN, 2, 0);
+    @(posedge clk);
+    while (!bind_ready) @(posedge clk);
+    bind_valid <= 1'b0;
+    waited = 0;
+    while (waited < 2) begin
+      @(posedge clk);
+      if (bound_valid) begin
+        check(!bind_err, "bind refused");
+        waited = waited + 1;
+      end
+    end
 
     // each writer gets its own version, so their pages differ
     do_rsv(20, fit);
@@ -275,22 +295,25 @@ module tb_mmu_cex_vid_back_to_back;
     do_xlt(1, 20, OPND_DST, 0, 0, page_z);
     check(page_z == page_x, "writer X lost its pages");
 
-    // with no number left a further bind waits, and goes through once a version is released
+    // with no number left a further bind is taken but not bound, and is bound once a version is
+    // released
     bind_valid <= 1'b1;
     bind_tag <= 22;
     bind_uop <= make_uop(CTX_X, OP_LOAD, 0, LOGN, 3, 0);
+    @(posedge clk);
+    while (!bind_ready) @(posedge clk);
+    bind_valid <= 1'b0;
     waited = 0;
     repeat (100) begin
       @(posedge clk);
-      if (bind_ready) waited = -1000;
+      if (bound_valid) waited = -1000;
       waited = waited + 1;
     end
-    check(waited == 100, "bind taken with no version number left");
+    check(waited == 100, "bound with no version number left");
     fork
       begin
-        while (!bind_ready) @(posedge clk);
-        bind_valid <= 1'b0;
-        @(posedge clk);
+        while (!bound_valid) @(posedge clk);
+        check(bound_tag == 22, "bind result for another tag");
         check(!bind_err, "bind refused");
       end
       begin

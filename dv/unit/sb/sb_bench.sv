@@ -62,6 +62,8 @@ module sb_bench (
   reg                            bind_ready;
   wire [              TAG_W-1:0] bind_tag;
   wire [              UOP_W-1:0] bind_uop;
+  reg                            bound_valid;
+  reg  [              TAG_W-1:0] bound_tag;
   reg                            bind_err;
   reg  [       `LMF_FAULT_W-1:0] bind_err_code;
   wire                           rsv_req_valid;
@@ -144,6 +146,8 @@ module sb_bench (
       .bind_ready      (bind_ready),
       .bind_tag        (bind_tag),
       .bind_uop        (bind_uop),
+      .bound_valid     (bound_valid),
+      .bound_tag       (bound_tag),
       .bind_err        (bind_err),
       .bind_err_code   (bind_err_code),
       .rsv_req_valid   (rsv_req_valid),
@@ -251,8 +255,12 @@ module sb_bench (
   integer bind_fifo[0:63];
   integer bind_head;
   integer bind_tail;
-  integer bind_pending_seq;  // bind transfer waiting for its error pulse
-  integer bind_err_next;  // 0 binds, else the fault code of the refusal
+  // Binding results come back in transfer order, some cycles after the transfer.
+  integer result_fifo[0:63];
+  integer result_due[0:63];
+  integer result_head;
+  integer result_tail;
+  integer result_seq;  // result driven in this cycle
 
   // per context
   integer q_seq[0:CTXS-1][0:QUEUE-1];
@@ -794,8 +802,9 @@ module sb_bench (
       ver_count = 1;
       bind_head = 0;
       bind_tail = 0;
-      bind_pending_seq = -1;
-      bind_err_next = 0;
+      result_head = 0;
+      result_tail = 0;
+      result_seq = -1;
       rq_head = 0;
       rq_tail = 0;
       rt_head = 0;
@@ -817,6 +826,8 @@ module sb_bench (
       cpl_tag = {(PORTS * TAG_W) {1'b0}};
       cpl_status = {(PORTS * 3) {1'b0}};
       bind_ready = 1'b0;
+      bound_valid = 1'b0;
+      bound_tag = {TAG_W{1'b0}};
       bind_err = 1'b0;
       bind_err_code = {`LMF_FAULT_W{1'b0}};
       rsv_req_ready = 1'b0;
@@ -917,10 +928,10 @@ module sb_bench (
         s_tag[seq] = bind_tag;
         s_bind_cycle[seq] = cycle;
         mmu_bind(seq, err);
-        s_state[seq] = S_BOUND;
-        bind_pending_seq = err ? seq : -1;
-        bind_err_next = err;
         s_bind_code[seq] = err;
+        result_fifo[result_tail%64] = seq;
+        result_due[result_tail%64] = cycle + 1 + (exact_timing ? 0 : ($urandom % 6));
+        result_tail = result_tail + 1;
       end
     end
   endtask
@@ -1010,6 +1021,10 @@ module sb_bench (
         for (k = bind_head; k < bind_tail; k = k + 1) begin
           o = bind_fifo[k%64];
           if ((o < seq) && (s_ctx[o] == c)) fail("issued ahead of an unbound older entry", seq);
+        end
+        for (k = result_head; k < result_tail; k = k + 1) begin
+          o = result_fifo[k%64];
+          if ((o < seq) && (s_ctx[o] == c)) fail("issued ahead of an older binding result", seq);
         end
         for (k = 0; k < operand_count; k = k + 1) begin
           for (h = s_rd_lo[seq][k]; h < s_rd_lo[seq][k] + s_rd_n[seq][k]; h = h + 1) begin
@@ -1192,6 +1207,9 @@ module sb_bench (
       for (k = bind_head; k < bind_tail; k = k + 1) begin
         if (s_ctx[bind_fifo[k%64]] == c) fail("kill_ack with a binding left", c);
       end
+      for (k = result_head; k < result_tail; k = k + 1) begin
+        if (s_ctx[result_fifo[k%64]] == c) fail("kill_ack with a binding result due", c);
+      end
       for (p = 0; p < port_count; p = p + 1) begin
         for (k = 0; k < u_count[p]; k = k + 1) begin
           if (s_ctx[u_seq[p][k]] == c) fail("kill_ack with an operation at a unit", c);
@@ -1228,12 +1246,10 @@ module sb_bench (
 
       // dispatch and binding
       if (disp_valid && disp_ready) on_dispatch;
-      if (bind_pending_seq >= 0) begin
-        if (!bind_err) fail("binding error pulse missing", bind_pending_seq);
-        else on_bind_error(bind_pending_seq);
-        bind_pending_seq = -1;
-      end else if (bind_err) begin
-        fail("bind_err without a failed binding", -1);
+      if (result_seq >= 0) begin
+        if (s_bind_code[result_seq] != 0) on_bind_error(result_seq);
+        else s_state[result_seq] = S_BOUND;
+        result_seq = -1;
       end
       if (bind_valid && bind_ready) on_bind;
 
@@ -1439,9 +1455,16 @@ module sb_bench (
       drive_expander;
 
       // memory manager ports
-      bind_err = (bind_err_next != 0);
-      bind_err_code = bind_err_next[`LMF_FAULT_W-1:0];
-      bind_err_next = 0;
+      bound_valid = 1'b0;
+      bind_err = 1'b0;
+      if ((result_head != result_tail) && (result_due[result_head%64] <= cycle)) begin
+        result_seq = result_fifo[result_head%64];
+        result_head = result_head + 1;
+        bound_valid = 1'b1;
+        bound_tag = s_tag[result_seq][TAG_W-1:0];
+        bind_err = (s_bind_code[result_seq] != 0);
+        bind_err_code = s_bind_code[result_seq][`LMF_FAULT_W-1:0];
+      end
       bind_ready = exact_timing || (($urandom % 100) < ready_pct);
       rsv_req_ready = exact_timing || (($urandom % 100) < ready_pct);
       rsv_rsp_valid = 1'b0;
@@ -1635,7 +1658,8 @@ module sb_bench (
     integer c;
     integer p;
     begin
-      idle = (offer_seq < 0) && (bind_head == bind_tail) && (rq_head == rq_tail) && !kill_active &&
+      idle = (offer_seq < 0) && (bind_head == bind_tail) && (result_head == result_tail) &&
+          (rq_head == rq_tail) && !kill_active &&
           (kq_head == kq_tail) && (rt_head == rt_tail) && (rl_head == rl_tail);
       for (c = 0; c < ctx_count; c = c + 1) begin
         if ((q_head[c] != q_tail[c]) || (c_phase[c] != C_IDLE) || (c_window[c] != 0)) idle = 0;
