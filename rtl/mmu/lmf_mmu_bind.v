@@ -78,32 +78,66 @@ module lmf_mmu_bind #(
   localparam [2:0] PH_DST = 3'd3;
   localparam [2:0] PH_SCR = 3'd4;
 
-  // HOLD REGISTER
-  // A micro-operation that cannot start at once waits here, so bind_ready comes from a register.
-  reg hold_valid_reg;
-  reg [TAG_W-1:0] hold_tag_reg;
-  reg [`LMF_OP_W-1:0] hold_op_reg;
-  reg [CTX_W-1:0] hold_ctx_reg;
-  reg [LOGN_W-1:0] hold_logn_reg;
-  reg [`LMF_CNT_W-1:0] hold_cnt_reg;
-  reg [PIDX_W-1:0] hold_pidx_reg;
-  reg [PIDX_W-1:0] hold_imm_pidx_reg;
-  reg [HANDLE_W-1:0] hold_base_reg[0:3];
+  // HOLD QUEUE
+  // Micro-operations that cannot start at once wait here, so bind_ready comes from a register. Four
+  // places keep dispatch running while other steps share the control pipeline, as the sweep of a
+  // closing context does.
+  localparam HOLD_DEPTH = 4;
+  localparam HOLD_W = TAG_W + `LMF_OP_W + CTX_W + LOGN_W + `LMF_CNT_W + 2 * PIDX_W + 4 * HANDLE_W;
 
-  wire [TAG_W-1:0] src_tag = hold_valid_reg ? hold_tag_reg : bind_tag;
-  wire [CTX_W-1:0] uop_ctx = hold_valid_reg ? hold_ctx_reg : `LMF_UOP_CTX(bind_uop);
-  wire [LOGN_W-1:0] uop_logn = hold_valid_reg ? hold_logn_reg : `LMF_UOP_LOGN(bind_uop);
-  wire [`LMF_CNT_W-1:0] uop_cnt = hold_valid_reg ? hold_cnt_reg : `LMF_UOP_CNT(bind_uop);
-  wire [PIDX_W-1:0] uop_pidx = hold_valid_reg ? hold_pidx_reg : `LMF_UOP_PIDX(bind_uop);
-  wire [ PIDX_W-1:0] uop_imm_pidx = hold_valid_reg ? hold_imm_pidx_reg :
-      bind_uop[`LMF_UOP_IMM_LSB+:PIDX_W];
-  wire [HANDLE_W-1:0] uop_src0 = hold_valid_reg ? hold_base_reg[0] : `LMF_UOP_SRC0(bind_uop);
-  wire [HANDLE_W-1:0] uop_src1 = hold_valid_reg ? hold_base_reg[1] : `LMF_UOP_SRC1(bind_uop);
-  wire [HANDLE_W-1:0] uop_src2 = hold_valid_reg ? hold_base_reg[2] : `LMF_UOP_SRC2(bind_uop);
-  wire [HANDLE_W-1:0] uop_dst = hold_valid_reg ? hold_base_reg[3] : `LMF_UOP_DST(bind_uop);
+  wire hold_valid;
+  wire [HOLD_W-1:0] hold_data;
+  wire hold_push;
+  wire hold_pop;
+  wire hold_room;
+  wire [2:0] unused_hold_count;
+  wire [HOLD_W-1:0] port_data = {
+    bind_tag,
+    `LMF_UOP_OP(bind_uop),
+    `LMF_UOP_CTX(bind_uop),
+    `LMF_UOP_LOGN(bind_uop),
+    `LMF_UOP_CNT(bind_uop),
+    `LMF_UOP_PIDX(bind_uop),
+    bind_uop[`LMF_UOP_IMM_LSB+:PIDX_W],
+    `LMF_UOP_SRC0(bind_uop),
+    `LMF_UOP_SRC1(bind_uop),
+    `LMF_UOP_SRC2(bind_uop),
+    `LMF_UOP_DST(bind_uop)
+  };
+
+  lmf_fifo #(
+      .WIDTH(HOLD_W),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(hold_push),
+      .s_ready(hold_room),
+      .s_data (port_data),
+      .m_valid(hold_valid),
+      .m_ready(hold_pop),
+      .m_data (hold_data),
+      .count  (unused_hold_count)
+  );
+
+  wire [HOLD_W-1:0] src_data = hold_valid ? hold_data : port_data;
+  wire [TAG_W-1:0] src_tag;
+  wire [`LMF_OP_W-1:0] uop_op;
+  wire [CTX_W-1:0] uop_ctx;
+  wire [LOGN_W-1:0] uop_logn;
+  wire [`LMF_CNT_W-1:0] uop_cnt;
+  wire [PIDX_W-1:0] uop_pidx;
+  wire [PIDX_W-1:0] uop_imm_pidx;
+  wire [HANDLE_W-1:0] uop_src0;
+  wire [HANDLE_W-1:0] uop_src1;
+  wire [HANDLE_W-1:0] uop_src2;
+  wire [HANDLE_W-1:0] uop_dst;
+
+  assign {src_tag, uop_op, uop_ctx, uop_logn, uop_cnt, uop_pidx, uop_imm_pidx, uop_src0, uop_src1,
+          uop_src2, uop_dst} = src_data;
 
   // DECODE
-  wire [`LMF_OP_W-1:0] op = hold_valid_reg ? hold_op_reg : `LMF_UOP_OP(bind_uop);
+  wire [`LMF_OP_W-1:0] op = uop_op;
   reg [1:0] shape[0:4];
   reg is_free;
   reg is_bconv;
@@ -245,39 +279,13 @@ module lmf_mmu_bind #(
 
   // START
   wire [STATE_W-1:0] tag_state = slot_state_flat[src_tag*STATE_W+:STATE_W];
-  wire src_valid = hold_valid_reg || bind_valid;
+  wire src_valid = hold_valid || (bind_valid && hold_room);
   wire start = src_valid && init_done && (tag_state == `LMF_MMU_SLOT_FREE) &&
       (!cur_valid_reg || advance_last);
-  wire transfer = bind_valid && !hold_valid_reg;
+  wire transfer = bind_valid && hold_room;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid_reg    <= 1'b0;
-      hold_tag_reg      <= {TAG_W{1'b0}};
-      hold_op_reg       <= {`LMF_OP_W{1'b0}};
-      hold_ctx_reg      <= {CTX_W{1'b0}};
-      hold_logn_reg     <= {LOGN_W{1'b0}};
-      hold_cnt_reg      <= {`LMF_CNT_W{1'b0}};
-      hold_pidx_reg     <= {PIDX_W{1'b0}};
-      hold_imm_pidx_reg <= {PIDX_W{1'b0}};
-      for (k = 0; k < 4; k = k + 1) hold_base_reg[k] <= {HANDLE_W{1'b0}};
-    end else if (transfer && !start) begin
-      hold_valid_reg    <= 1'b1;
-      hold_tag_reg      <= bind_tag;
-      hold_op_reg       <= `LMF_UOP_OP(bind_uop);
-      hold_ctx_reg      <= `LMF_UOP_CTX(bind_uop);
-      hold_logn_reg     <= `LMF_UOP_LOGN(bind_uop);
-      hold_cnt_reg      <= `LMF_UOP_CNT(bind_uop);
-      hold_pidx_reg     <= `LMF_UOP_PIDX(bind_uop);
-      hold_imm_pidx_reg <= bind_uop[`LMF_UOP_IMM_LSB+:PIDX_W];
-      hold_base_reg[0]  <= `LMF_UOP_SRC0(bind_uop);
-      hold_base_reg[1]  <= `LMF_UOP_SRC1(bind_uop);
-      hold_base_reg[2]  <= `LMF_UOP_SRC2(bind_uop);
-      hold_base_reg[3]  <= `LMF_UOP_DST(bind_uop);
-    end else if (start) begin
-      hold_valid_reg <= 1'b0;
-    end
-  end
+  assign hold_push = transfer && !(start && !hold_valid);
+  assign hold_pop  = start && hold_valid;
 
   // STEP
   reg [STEP_W-1:0] step_word;
@@ -435,7 +443,7 @@ module lmf_mmu_bind #(
     end
   end
 
-  assign bind_ready      = !hold_valid_reg;
+  assign bind_ready      = hold_room;
   assign result_valid    = result_valid_reg;
   assign result_tag      = result_tag_reg;
   assign result_err      = result_err_reg;

@@ -1252,7 +1252,7 @@ module tb_mmu;
           if ((op == OP_BCONV) || (op == OP_DECOMP)) limbs = (op == OP_BCONV) ? 1 : limbs;
           shape(op, limbs, c0, c1, c2, cd, cs);
           // sources that the model can bind, or one deliberately unmapped run
-          if (k >= 99) k = (rnd(2) == 0) ? 99 : rnd(99);
+          if (k >= 99) k = ((n_bind_param == 0) || (rnd(2) == 0)) ? 99 : rnd(99);
           if (k >= 99) begin
             bad_bind = 1;
             base0 = BAD_HANDLE;
