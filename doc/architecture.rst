@@ -95,12 +95,17 @@ Binding at dispatch
 -------------------
 
 The plan bound sources at issue and needed a write-after-read wait so that a younger writer could not be
-granted before an older reader had taken its version. We bind at dispatch instead. Dispatch is in program
-order and one micro-operation per cycle, so one binding port serves it, and the three issue ports need no
-memory-manager access except the reservation check. A reader's reference then exists before any younger
-writer of its handle is even dispatched, so write-after-read needs no wait at all. FREE is bound as a
-writer whose new version is empty. Its retire unmaps the handle, and the old version lives on while any
-older reader still references it.
+granted before an older reader had taken its version. We bind at dispatch instead. Dispatch is in
+program order and one micro-operation per cycle, so one binding port serves it, and the three issue
+ports need no memory-manager access except the reservation check. A reader's reference then exists
+before any younger writer of its handle is even dispatched, so write-after-read needs no wait at all.
+FREE is bound as a writer whose new version is empty. Its retire unmaps the handle, and the old version
+lives on while any older reader still references it.
+
+The port takes a micro-operation before it is bound and the result comes back later by tag, so dispatch
+runs ahead of the binding. With nothing to bind, the rate is one micro-operation per cycle for the
+block. With limbs, it is one limb step per cycle, and the next micro-operation's first step follows the
+previous one's last step in the next cycle.
 
 Faults and containment
 ----------------------
@@ -2335,10 +2340,10 @@ groups are prefixed with ``mau``, ``ntt``, ``perm``, ``scale``, ``dma`` and ``ke
      - out, in, out, out
      - 1, 1, ``TAG_W``, ``UOP_W``
      - binding of a dispatched entry
-   * - ``bind_err``
+   * - ``bound_valid``, ``bound_tag``, ``bind_err``, ``bind_err_code``
      - in
-     - 1
-     - pulse one cycle after a binding transfer that failed
+     - 1, ``TAG_W``, 1, ``FAULT_W``
+     - binding result of one slot, failed when ``bind_err`` is high
    * - ``rsv_req_valid``, ``rsv_req_ready``, ``rsv_req_tag``
      - out, in, out
      - 1, 1, ``TAG_W``
@@ -2374,8 +2379,9 @@ groups are prefixed with ``mau``, ``ntt``, ``perm``, ``scale``, ``dma`` and ``ke
 
 All outputs except ``disp_ready`` and ``kill_ack`` come from registers or from registered state
 through a slot multiplexer (``iss_uop``, ``iss_tag``). ``disp_ready`` depends on ``bind_ready`` and
-on the context field of ``disp_uop``. ``kill_ack`` depends on ``kill_valid``, ``kill_ctx``,
-``disp_valid`` and the context field of ``disp_uop``.
+on the context field of ``disp_uop``. The memory manager drives ``bind_ready`` and the binding
+result from registers. ``kill_ack`` depends on ``kill_valid``, ``kill_ctx``, ``disp_valid`` and the
+context field of ``disp_uop``.
 
 Window
 ~~~~~~
@@ -2387,10 +2393,28 @@ wait for a slot.
 
 Every dispatched entry is presented on the binding port in dispatch order, FENCE, JOB_END and NOP
 included, so the memory manager sees every tag and binds nothing for those three. The binding port
-is one register, so dispatch runs at one per cycle while ``bind_ready`` is high. ``bind_err`` is
-sampled one cycle after the transfer. An entry whose binding failed holds no reference, so it
-leaves the window with no retire pulse and faults its context with ``LMF_FAULT_PARAM``. Every other
-entry gets exactly one retire pulse.
+is one register, so dispatch runs at one per cycle while ``bind_ready`` is high. The transfer only
+hands the entry over. Its result comes later with ``bound_valid`` and its slot in ``bound_tag``, and
+the entry stays in the bind phase until then, so it can neither ask for pages nor issue. An entry
+whose binding failed holds no reference, so it leaves the window with no retire pulse and faults its
+context with the code in ``bind_err_code``. Every other entry gets exactly one retire pulse.
+
+The memory manager's bind stepper holds one micro-operation that it is stepping and up to four more
+in a queue behind the port, and ``bind_ready`` is high while the queue has room. The queue keeps
+dispatch going while bind steps wait for other steps of the control pipeline, such as the sweep of a
+killed context, which takes turns with bind and retire steps. It starts the next micro-operation in
+the cycle in which the current one sends its last step, or at once when it holds nothing. A
+micro-operation with nothing to bind spends one cycle in the stepper. Each step carries a marker
+through the two cycles to its result at stage 1 of the control pipeline, where the errors of one
+micro-operation are gathered. The slot record is marked bound one cycle after the last result,
+together with the bind table copy of the translation ports, and ``bound_valid`` follows one cycle
+later. A source step that reads a handle in the cycle after the previous micro-operation wrote it
+takes the written row from the handle table's forwarding register, so back-to-back binds of one
+handle see the same versions as binds one at a time. The retire stepper likewise loads the next
+retire in the cycle in which the current one sends its last step, so retires with nothing to drop
+leave at one per cycle. The ``mmu`` unit test checks both rates with 96 NOPs of 8 contexts over the
+32 tags, each retired as its result returns, and with 8 contexts that each load four limbs and add
+them to themselves in the next micro-operation, which must find the loaded versions.
 
 Each entry then passes through these phases:
 
@@ -2401,8 +2425,8 @@ Each entry then passes through these phases:
      - meaning
      - leaves when
    * - bind
-     - waiting for its binding and the error pulse
-     - ``bind_err`` sampled
+     - waiting for its binding result
+     - ``bound_valid`` names its slot
    * - wait
      - bound, waiting for hazards, pages and a port
      - picked for issue, done (control entries), dropped by a kill
@@ -2770,10 +2794,11 @@ event against a program-order reference. It checks that:
 - ``kill_ack`` comes only when nothing of the context is left, and no page or reference leaks when
   a context is released.
 
-In the first half of the random test, half of the reservation answers are decided when the request
-is taken, which is the most out-of-date accounting that the memory manager is allowed to use. The
-second half runs with retires applied 3 cycles late and a release engine that credits one version
-every 2 cycles.
+The memory manager model returns each binding result in transfer order, 1 to 6 cycles after the
+transfer, and in the cycle after it in the directed cases. In the first half of the random test,
+half of the reservation answers are decided when the request is taken, which is the most out-of-date
+accounting that the memory manager is allowed to use. The second half runs with retires applied 3
+cycles late and a release engine that credits one version every 2 cycles.
 
 Bound checkers cover every handshake, tags in flight, retire and fault pulses, the credit and empty
 outputs, the order matrices, the phase rules of every slot and the issue limit.
@@ -2868,8 +2893,8 @@ of the Verilator length.
      - Verilator 5.052 (checkers on)
      - Icarus 13
    * - ``sb``
-     - pass, 1,662 issues, 45 reissues, 15 kills, 692 no-fit answers, 3 ``ST_TWIDDLE``
-     - pass, 645 issues, 11 reissues, 7 kills, 301 no-fit answers, 1 ``ST_TWIDDLE``
+     - pass, 1,749 issues, 46 reissues, 19 kills, 739 no-fit answers, 2 ``ST_TWIDDLE``
+     - pass, 602 issues, 7 reissues, 6 kills, 278 no-fit answers, no ``ST_TWIDDLE``
    * - ``sb_directed``
      - pass, 28 cases
      - pass, 28 cases

@@ -1607,6 +1607,23 @@ it showed at the pick still holds when the scoreboard takes the micro-operation.
 therefore dispatches one micro-operation every 8 cycles, and 8 busy contexts can fill every cycle.
 Reading the header of a procedure command costs one such pass before its first entry.
 
+The scoreboard takes one dispatch per cycle while its window has a free slot and the context has
+credit, and the memory manager binds the micro-operations behind it in dispatch order. A
+micro-operation has one limb to bind for each handle of its source and destination runs, and
+``NTT_FWD`` and ``NTT_INV`` have one more per destination handle for their scratch version. The
+binding rates are:
+
+- with nothing to bind, one micro-operation per cycle for the block. This covers ``NOP``, ``FENCE``,
+  ``JOB_END`` and every micro-operation of a context that is being killed or released;
+- with limbs, one limb step per cycle. The first step of a micro-operation follows the last step of
+  the one before it in the next cycle.
+
+Binds share a pipeline of the memory manager that takes one step per cycle with retires, deferred
+drops and the unmapping of a closing context. A retire takes one step per limb, and a destination
+limb that replaces a mapped version takes one more to drop the old version. These steps go ahead of
+bind steps and count in the rate above, so a steady stream of one-limb micro-operations binds one
+every 2 cycles.
+
 A host access to a store line takes the store's port in its cycle, and the pick waits one cycle.
 
 Checks and faults

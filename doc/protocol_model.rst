@@ -276,8 +276,10 @@ The cycle rules are:
     binds nothing, a RETIRE of it is a discard and one SWEEP of it is sent.
 
 The RTL may issue up to three entries per cycle, since issue uses no table
-operation. It may also hold the bind port until the BIND has left T2, which
-``lmf_mmu_bind`` does.
+operation. Its bind port takes a micro-operation before the BIND has left T2
+and returns the result by tag, so the scoreboard does not wait for the BIND
+before it dispatches the next entry. Rule 5 still holds, because the entry
+stays in the bind phase until its result arrives.
 
 ``dv/murphi/sb_mmu_pipeline.m`` fires one rule per clock cycle. The inputs of a
 cycle are the context that the arbiters favour, one expander input (a
@@ -474,7 +476,16 @@ The control pipeline model leaves out:
 - the credit checks on the release and deferred drop queues, the handle table
   clear after reset and errors in the control RAMs;
 - the scoreboard's request register in front of the reservation port, which
-  the model's scoreboard writes directly.
+  the model's scoreboard writes directly;
+- back-to-back binds and retires. The RTL's bind stepper opens the next
+  micro-operation in the cycle in which the current one sends its last step,
+  holds up to four more behind the port and returns results by tag, and its retire
+  stepper loads the next retire in the cycle in which the current one
+  finishes. The model's steppers wait until they are idle, so steps of two
+  micro-operations never follow each other in consecutive cycles there. The
+  S1 forwarding of the handle row and the count forwarding that make this safe
+  are tested by ``mmu_cex_latest_bypass``, ``mmu_cex_ref_bypass`` and the rate
+  cases of the ``mmu`` unit test.
 
 Twiddle slot model
 ------------------
@@ -576,10 +587,11 @@ The models needed these rules, which Lomami-FHE architecture (Command flow,
 Binding at dispatch, Dependency scoreboard and issue) does not state in full. They are part of
 the specification of the scoreboard and the memory manager.
 
-1. Binds are applied in dispatch order, each before the next is taken. A source
-   is bound to the latest version of its handle, committed or not. A bind to
-   the committed version fails at once, because a STORE right behind its LOAD
-   finds nothing committed.
+1. Binds are applied in dispatch order. The next may be taken before the one
+   ahead of it is applied, but its steps read the tables after every step of
+   that one. A source is bound to the latest version of its handle, committed
+   or not. A bind to the committed version fails at once, because a STORE right
+   behind its LOAD finds nothing committed.
 2. An entry leaves the window, and releases RAW, WAW, FENCE and JOB_END waits,
    when its retire is sent. The memory manager applies retires in the order
    they were sent.

@@ -308,7 +308,7 @@ Binding, retire and reservation (``lmf_sb_top`` and ``lmf_mmu_top``)
    * - ``bind_ready``
      - mmu to sb
      - 1
-     - the binding is accepted (a run of limbs may hold ``ready`` low for several cycles)
+     - the entry is taken, registered (low while four entries wait behind the one being stepped)
    * - ``bind_tag``
      - sb to mmu
      - ``TAG_W``
@@ -317,11 +317,19 @@ Binding, retire and reservation (``lmf_sb_top`` and ``lmf_mmu_top``)
      - sb to mmu
      - ``UOP_W``
      - the micro-operation
+   * - ``bound_valid``
+     - mmu to sb
+     - 1
+     - pulse, the binding of one taken entry is complete, in the order the entries were taken
+   * - ``bound_tag``
+     - mmu to sb
+     - ``TAG_W``
+     - with ``bound_valid``, the entry's slot
    * - ``bind_err``
      - mmu to sb
      - 1
-     - pulse one cycle after the transfer: a source handle has no version or a degree or prime
-       mismatch, so the entry retires with a fault and binds nothing
+     - with ``bound_valid``: a source handle has no version or a degree or prime mismatch, so the
+       entry retires with a fault and binds nothing
    * - ``bind_err_code``
      - mmu to sb
      - ``FAULT_W``
@@ -359,6 +367,13 @@ Binding, retire and reservation (``lmf_sb_top`` and ``lmf_mmu_top``)
      - 1
      - clean retire: every destination handle moves to its new version and the version's pages get the
        committed bit; low discards the new versions
+
+The scoreboard may send the next entry in the cycle after a transfer, before the first one is bound,
+and must not ask for pages, issue or retire an entry before its ``bound_valid``. With nothing to bind
+an entry is taken in every cycle. With limbs the memory manager sends one control step per limb per
+cycle, and the next entry's first step follows the last step of the one before. ``bound_valid``
+comes 4 cycles after the last step is taken by the control pipeline, and 5 cycles after the entry
+is taken when it has nothing to bind.
 
 At ``ret_valid`` the memory manager drops every reference that the entry held (sources, scratch and the
 in-flight reference of each destination). FREE is bound like a writer whose new version is "no

@@ -2483,8 +2483,8 @@ an exclusion cannot outlive its line.
        ``lmf_perm_net``, ``lmf_perm_rot`` and both SECDED modules (check matrix)
      - called only in ``localparam`` expressions, so they run at elaboration and never in
        simulation
-   * - the ``default`` arms of the state registers of ``lmf_ntt_seq``, ``lmf_mmu_bind``,
-       ``lmf_mmu_sweep`` and ``lmf_perm_gen``
+   * - the ``default`` arms of the state registers of ``lmf_ntt_seq``, ``lmf_mmu_sweep`` and
+       ``lmf_perm_gen``
      - the encodings they catch are not states, and only an upset of the register reaches them
    * - two ``default`` arms of ``lmf_sb_decode``
      - the permutation and DMA cases list every opcode of their unit, and the expander faults any
