@@ -216,8 +216,9 @@ from an independent review. Where the covering test has not landed or fails, the
        control pipeline to every context. The sweep now waits while more than two versions are
        queued. The others run in-place ``MUL`` and ``ADD`` chains of 32 pages that keep the MAU busy,
        because at 16 lanes only four jobs of the smallest limb fit beside the faulted context.
-     - ``top_contain_release_busy`` passes (rate 4.4 % higher after the abort, longest bind wait
-       during the kill 15 cycles against 15 before, 29 without the fix).
+     - ``top_contain_release_busy`` passes (rate 3.4 % higher after the abort, longest retire gap
+       during the kill 106 cycles against 110 before). Without the fix, on the memory manager of
+       that time, a bind waited 29 cycles during the kill against 15 before.
    * - R3-7
      - ``KEYSWITCH``, ``CMULT`` and ``ROTATE`` took one prime per digit and one special prime, and left
        the division by P to software.

@@ -960,7 +960,7 @@ We measure:
 - every page back: once all 45 jobs are done, context 1 runs a job that declares all 2,048 pages,
   which is admitted only if no page or reservation of context 0 was kept.
 
-We ran the test in Verilator. It takes 51,692 cycles and passes. Every record and result matched the
+We ran the test in Verilator. It takes 49,294 cycles and passes. Every record and result matched the
 model, and the job of all 2,048 pages was admitted.
 
 .. list-table::
@@ -970,20 +970,20 @@ model, and the job of all 2,048 pages was admitted.
      - measured
      - limit
    * - ``page_release_cycles``, abort to ``kill_done``
-     - 491 cycles
+     - 577 cycles
      - 5,000
    * - ``fault_record_cycles``, abort to the fault record
-     - 505 cycles
+     - 635 cycles
      - 5,000
    * - ``others_retire_rate``, drop after the abort
-     - -4.37 % (0.0131 to 0.0137 per cycle, 65 to 69 retires)
+     - -3.44 % (0.0141 to 0.0146 per cycle, 70 to 74 retires)
      - 1 %
    * - ``kill_bind_wait``, longest bind wait during the kill
-     - 15 cycles
-     - 15 (the longest before the abort)
+     - 0 cycles
+     - 0 (the longest before the abort)
    * - ``kill_retire_gap``, longest gap without a retire during the kill
-     - 103 cycles
-     - 165 (the longest before the abort)
+     - 106 cycles
+     - 110 (the longest before the abort)
 
 The rate rises after the abort because the eleven waiting jobs are admitted into the freed pages
 together and their LOADs retire beside the MAU chains, and because four jobs leave the MAU without
@@ -991,13 +991,15 @@ an offer in part of the cycles before it. With chains of 24 operations the MAU h
 in 99 % of the cycles before the abort too, and the rate still rose by 26 %, so most of the rise is
 the LOADs of the admitted jobs.
 
-Note that the bind wait during the kill is equal to its limit, so the check has no margin at this
-seed. The sweep still takes every other step while the other contexts bind, so a bind during the
-kill can take a few cycles longer than one beside the sweep of an ordinary job end. Two loads that
-we tried and did not commit (chains of 16 and 24 operations) gave 17 cycles against 15 and 15 against
-7, and fail the check. With chains of 24 the retire gap during the kill (110 cycles) was also longer
-than any in the 5,000 cycles before (89), so both checks depend on the load as well as on the
-memory manager.
+The bind port did not wait at all, before or during the kill, because the memory manager takes
+micro-operations into a queue of four ahead of its bind stepper. The sweep still takes every other
+step while the other contexts bind, so their binds take longer during the kill, but the queue hides
+that from the port. A stall of the control pipeline now shows at the port only once it lasts long
+enough to fill the queue. With a single register in place of the queue, the port waited 4 cycles
+during the kill against 1 before, and the check failed. Two loads that we tried earlier and did not
+commit (chains of 16 and 24 operations) failed the check on the earlier memory manager, and with
+chains of 24 the retire gap during the kill (110 cycles) was also longer than any in the 5,000
+cycles before (89), so the retire gap check depends on the load as well as on the memory manager.
 
 Pause during a kill
 ~~~~~~~~~~~~~~~~~~~
