@@ -2386,10 +2386,11 @@ context field of ``disp_uop``.
 Window
 ~~~~~~
 
-A dispatch is taken when a slot is free, the context of ``disp_uop`` holds fewer than
-``CTX_CREDIT`` (8) entries, and the binding register is empty or is being taken in the same cycle.
-The lowest free slot is used. Four contexts can fill the window, so a context with credit may still
-wait for a slot.
+A dispatch is taken when a slot is free, the context of ``disp_uop`` holds fewer than ``CTX_CREDIT``
+(8) entries, and the binding register is empty or is being taken in the same cycle. Free slots are
+taken round robin. The memory manager closes a slot's record a few cycles after its retire pulse and
+binds the slot again only after that, so a slot that has just left the window is the last to be
+reused. Four contexts can fill the window, so a context with credit may still wait for a slot.
 
 Every dispatched entry is presented on the binding port in dispatch order, FENCE, JOB_END and NOP
 included, so the memory manager sees every tag and binds nothing for those three. The binding port

@@ -281,25 +281,28 @@ module lmf_sb_top (
 
   assign new_ctx = `LMF_UOP_CTX(disp_uop);
 
-  // lowest free slot
-  reg [SLOTS-1:0] free_slot;
-  integer f;
-  always @* begin
-    free_slot = {SLOTS{1'b0}};
-    for (f = SLOTS - 1; f >= 0; f = f - 1) begin
-      if (!slot_valid[f]) begin
-        free_slot    = {SLOTS{1'b0}};
-        free_slot[f] = 1'b1;
-      end
-    end
-  end
+  // FREE SLOT
+  // Slots are taken round robin. The memory manager closes a slot's record a few cycles after its
+  // retire pulse, and a new binding of that slot waits for it, so a slot that has just left the
+  // window is the last one to be reused.
+  wire [SLOTS-1:0] free_slot;
+  wire             alloc;
+
+  lmf_rr_arb #(
+      .N(SLOTS)
+  ) u_alloc_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(~slot_valid),
+      .advance(alloc),
+      .grant  (free_slot)
+  );
 
   reg  [ CTXS-1:0] credit_reg;
   reg  [ CTXS-1:0] empty_reg;
   reg              bind_valid_reg;
   reg  [TAG_W-1:0] bind_tag_reg;
   reg  [UOP_W-1:0] bind_uop_reg;
-  wire             alloc;
   wire [SLOTS-1:0] alloc_slot;
 
   // The bind port is one register, so dispatch stalls while bind_ready is low. The credit is
