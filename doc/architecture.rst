@@ -2894,8 +2894,8 @@ of the Verilator length.
      - Verilator 5.052 (checkers on)
      - Icarus 13
    * - ``sb``
-     - pass, 1,749 issues, 46 reissues, 19 kills, 739 no-fit answers, 2 ``ST_TWIDDLE``
-     - pass, 602 issues, 7 reissues, 6 kills, 278 no-fit answers, no ``ST_TWIDDLE``
+     - pass, 1,626 issues, 29 reissues, 21 kills, 710 no-fit answers, 1 ``ST_TWIDDLE``
+     - pass, 632 issues, 12 reissues, 4 kills, 273 no-fit answers, 2 ``ST_TWIDDLE``
    * - ``sb_directed``
      - pass, 28 cases
      - pass, 28 cases
