@@ -1443,6 +1443,8 @@ module tb_mmu;
         else probe_release(cx_id[3]);
       end
       if (fatal) fail("fatal raised by the killed waiter");
+    end
+  endtask
 
   // RATE CASES
   // Binds go back to back on the port. A micro-operation with nothing to bind must be taken in
