@@ -6,7 +6,9 @@ the requirements and the plan. Each finding below is a concrete failing case wor
 table keeps the case, its severity, the fix now in the design (or the reason for none) and the test or run
 that covers it. A later reading of the plan and the requirements added the rows marked R2. The rows
 marked R3 came from a reading of the landed block and from its top-level tests and fault campaign, not
-from an independent review. Where the covering test has not landed or fails, the row says so.
+from an independent review. The rows marked R4 came from an independent review of the kill that no
+longer waits for bursts and of the binding port that takes one micro-operation per cycle, given the
+requirements and the documents only. Where the covering test has not landed or fails, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -327,3 +329,86 @@ from an independent review. Where the covering test has not landed or fails, the
      - low
      - None. The specification requires both, and a wrong result stays in the context that asked.
      - Not tested. Listed in the known issues.
+   * - R4-1
+     - A MUL fails its bind on an unmapped second source after its first source and destination steps are
+       taken, and an ADD that reads the destination binds in the next cycle. The documents do not
+       say which steps are undone or who closes the slot, and an open slot would hold the context's
+       kill acknowledge and, through it, every later kill.
+     - high
+     - None yet. The documents leave the undo of a partial bind open. Listed in the known issues.
+     - ``dv/unit/mmu`` draws refused binds, and ``top_fault_codes`` reads a handle that was never loaded.
+       No test puts a bind that reads the failed entry's destination right behind it.
+   * - R4-2
+     - Sixteen contexts aborted back to back. Kills run one at a time and each sweep takes 256 steps, so
+       the last kill starts more than 4,000 cycles after its abort, and about 577 cycles per kill
+       beside busy contexts puts the ninth of nine at about 5,200.
+     - high
+     - None yet. Listed in the known issues with the measured figures.
+     - ``top_kill_four_held`` (four contexts) only.
+   * - R4-3
+     - A context is aborted while its next micro-operation waits for a window slot, and the window is full
+       of other contexts' entries behind reads that memory holds for 16,000 cycles. The offered
+       dispatch holds the scoreboard's kill acknowledge until a slot frees, so this kill and every
+       kill behind it wait for another context's bursts.
+     - high
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R4-4
+     - Faulted contexts waiting for their kill keep their window credit and their sequencers keep
+       expanding, so four contexts faulting together can take most of the window while the live
+       contexts wait.
+     - medium
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R4-5
+     - A killed context's DMA or streamer operation entry stays until its bursts drain, so four killed
+       LOADs with reads held by memory fill the data DMA's table and stop every other context's LOAD
+       and STORE. Held ring bursts of killed contexts can likewise hold all four ring slots.
+     - high
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R4-6
+     - FAULT_CLEAR written while the context still drains: the reliability unit releases the context at the
+       write while the context manager ignores it, and a late error response of the dead job then
+       starts a second kill and a second record.
+     - medium
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R4-7
+     - The watchdog counts until the job completes, which is after its record is written, so a job that met
+       its budget but waits on a full completion ring can be faulted after its OK record, and a
+       count that expires during a drain adds a second log entry.
+     - medium
+     - None yet. Listed in the known issues.
+     - ``top_watchdog_during_drain`` covers the expiry while another context drains only.
+   * - R4-8
+     - An aborted admission head is answered only when its own kill starts, so contexts queued behind it
+       wait for every kill ahead of it.
+     - medium
+     - None yet. Listed in the known issues.
+     - ``top_abort_queue_head`` and ``_holder`` cover one kill ahead at most.
+   * - R4-9
+     - The memory manager's ``kill_ack`` condition in the unit boundaries note left out the retires of the
+       context that are still queued.
+     - medium
+     - The note gives the condition in full.
+     - ``mmu_kill_queued_retire``.
+   * - R4-10
+     - The binding rate in the interface specification gave one every 2 cycles for every one-limb stream,
+       which holds only for a micro-operation with one bound limb and an unmapped destination.
+     - low
+     - The specification gives the rate from the bind, retire and drop steps.
+     - ``dv/unit/mmu`` rate cases.
+   * - R4-11
+     - FAULT_COUNT[6] counts DMA completions with ``ST_BUSERR``, so an error response on a held read of a
+       killed LOAD is not counted and two failed bursts of one LOAD count once, while twiddle fills
+       are counted per burst.
+     - low
+     - None yet. Listed in the known issues.
+     - ``top_twiddle_slverr`` for the twiddle count only.
+   * - R4-12
+     - No bound is given for the fault record of a context with nothing to drain, so a late record cannot
+       fail a test written from the specification.
+     - low
+     - None yet. The tests hold it to 5,000 cycles.
+     - ``top_abort_queue_head``, ``top_abort_queue_head_holder``.

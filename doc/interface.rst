@@ -1838,8 +1838,10 @@ binding rates are:
 Binds share a pipeline of the memory manager that takes one step per cycle with retires, deferred
 drops and the unmapping of a closing context. A retire takes one step per limb, and a destination
 limb that replaces a mapped version takes one more to drop the old version. These steps go ahead of
-bind steps and count in the rate above, so a steady stream of one-limb micro-operations binds one
-every 2 cycles.
+bind steps and count in the rate above. A steady stream of micro-operations with limbs therefore binds
+one micro-operation per its bind steps, retire steps and replaced destinations together, for example
+one every 3 cycles for one-limb LOADs over mapped handles and one every 7 cycles for one-limb ADDs
+whose destination is mapped.
 
 A host access to a store line takes the store's port in its cycle, and the pick waits one cycle.
 

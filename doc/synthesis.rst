@@ -647,6 +647,14 @@ each of its iterations took 15 to 18 minutes on three threads, so it could not e
 we had. Global placement took 902 s and global route 1,300 s of the run. The run is to be
 repeated on a machine with the memory to spare.
 
+A second run of ``lmf_rel_top``, on the same tree as the first, set ``CORE_UTILIZATION`` to 30 and
+``PLACE_DENSITY`` to 0.50 in the environment (``syn/config.mk`` keeps 40 and 0.60). Global placement
+then took 132 s and global route 12 s, with +860.3 ps setup and +0.6 ps hold as the worst over both
+corners after global route. The detailed router was stopped by the kernel for memory once, at
+4.7 GB beside other builds, and resumed from the global route. It ended its first pass with 9,139
+violations after 26 minutes and was stopped at 30 % of its second (6,838 violations, 13.4 GB), so
+that the test suite had the memory. Neither run reached a routed block.
+
 No other unit has been laid out. Each of them is past 40,000 cells at 16 lanes or has not been
 synthesized at that size, so none can be taken whole, and the units would have to be split further
 or reduced below 16 lanes.

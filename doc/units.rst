@@ -848,7 +848,8 @@ release queue would stop the binds and retires of every context. The wait is bou
 or retire steps of other contexts have been taken past a waiting sweep step, the sweep step is taken
 in the first cycle in which the pipeline has room for a window step. The memory manager asserts
 ``kill_ack`` two cycles after the last sweep step is taken, or one cycle after the context becomes
-clean (no version, page, charge or reservation left) if that is later.
+clean (no version, page, charge or reservation left, and every retire of the context applied, so no
+slot record of it is open) if that is later.
 
 Faults (each unit to ``lmf_rel_top``). A unit that finds a context fault outside a micro-operation's
 completion (bad descriptor, ring bus error, scrubber, streamer fill error) reports it here. Faults that

@@ -55,7 +55,8 @@ contained to the context that owns it.
   | BFV | modulus switching with rounding (`MOD_LOWER`, sequence 14), multiply with relinearization over one prime (`CMULT`, sequence 23) and over L primes in the full-RNS form of Bajard, Eynard, Hasan and Zucca (`CMULT` steps 28 to 31, then `KEYSWITCH`) | `top_bfv_mod_switch_*`, `top_bfv_mul_1024` and `_4096` (one prime), `top_bfv_mul_l2_4096` and `_l3_4096`, two multiplies in a row at L = 3 (`top_bfv_mul_depth2_4096`), and parameter blocks that break the limits (`top_bfv_mul_limits_1024`) |
 
 - A 32-entry scoreboard that binds operands at dispatch, issues up to three micro-operations per cycle and
-  reissues a micro-operation once after a residue failure, with its sources still held.
+  reissues a micro-operation once after a residue failure, with its sources still held. The binding
+  port takes one micro-operation per cycle and returns each bind result by tag.
 - A memory manager with versions, page-list blocks, eight interleaved free FIFOs, reference counts and
   reservations. A kill is acknowledged only after every retire of the context has been applied.
 - A banked scratchpad of LANES x 4 single-port banks with SECDED, poison, a write-port residue recheck, a
@@ -80,7 +81,8 @@ contained to the context that owns it.
   `AUTO_COEF` carries beside each word across the permutation network have a parity bit, and a lane
   whose tag fails is not written.
 - A reliability unit with the context-kill sequencer, per-job watchdogs, per-unit fault counters and an
-  error log. Fault codes are listed in the interface specification, including a code of its own for a
+  error log. A kill never waits for bursts on the bus, and only the faulted context's record waits for
+  its own bursts to drain. Fault codes are listed in the interface specification, including a code of its own for a
   source handle that is not mapped.
 - The RTL has no test ports. Testbenches flip stored bits by hierarchical name (`dv/upset/`).
 
@@ -102,7 +104,7 @@ test`, `make coverage`, `make elab`, `make formal` and `make mutants` and ends w
 | `make coverage` | line, branch and cover point coverage of the Verilator runs of `make test` (runs the suite when its data is missing or stale), at least 90 % of lines and of branches, exclusions in `dv/coverage/exclusions.tsv`, cover points not yet hit in `dv/coverage/known_misses.tsv` | yes |
 | `make formal` | SymbiYosys proofs in `dv/formal`: scoreboard order and single reissue, page pool, kill sweep bound, burst IDs, the DMA and streamer operation tables under a kill, the kill sequencer, the round-robin arbiter | yes |
 | `make lint` | Verilator `-Wall` and slang on every shipped build, `lmf_top` at full size | yes |
-| `make elab` | Yosys reads every build and fails on latches, loops, undriven or multiply driven nets | yes |
+| `make elab` | Yosys reads every build at 16 lanes and `lmf_top` also at 32 lanes, where it takes every generate branch of the 256-lane block, and fails on latches, loops, undriven or multiply driven nets | yes |
 | `make mutants` | the 30 rows of `dv/mutants.tsv`, each a deliberate one-line RTL bug applied to a copy, against its unit test in Icarus | yes |
 | `make mutants-proof` | equivalence proofs (eqy, SymbiYosys) of the mutants that no test can kill | no |
 | `make top-target` | the 256-lane top-level tests: the two targets and the 65,536-point key switch (about 40 minutes) | no |
@@ -124,11 +126,11 @@ the requirements.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes and 2,048 pages, cold twiddle table | 4,692 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
-| the same with the table prefetched | 4,719 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
+| 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes and 2,048 pages, cold twiddle table | not measured on this tree (the 256-lane harness does not build, see the known issues), 4,692 cycles on an earlier one | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
+| the same with the table prefetched | not measured on this tree, 4,719 cycles on an earlier one | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
 | the NTT unit alone, cold and prefetched | 4,669 and 4,201 cycles | 4,800 | `make test` (`dv/unit/ntt_target`) |
-| eight back-to-back products of resident 65,536-word limbs through `lmf_top`, 256 lanes and 2,048 pages, per product | 278.50 cycles | 284 (90 % of peak) | `make top-target` (`dv/top/top_target_mul`) |
-| one such product alone, doorbell-to-record difference, no target | 299 cycles | none | `make top-target` (`dv/top/top_target_mul`) |
+| eight back-to-back products of resident 65,536-word limbs through `lmf_top`, 256 lanes and 2,048 pages, per product | not measured on this tree, 276.87 cycles on a tree before the arithmetic unit's present lane | 284 (90 % of peak) | `make top-target` (`dv/top/top_target_mul`) |
+| one such product alone, doorbell-to-record difference, no target | not measured on this tree, 296 cycles on that earlier one | none | `make top-target` (`dv/top/top_target_mul`) |
 | eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product, shipped lane and lane two stages deeper | 278.50 and 277.25 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`, `top_mul_rate_deep`) |
 | one such product alone, doorbell-to-record difference, no target | 299 cycles | none | `make test` (`dv/top/top_mul_rate`) |
 | the arithmetic unit alone at 256 lanes, one product, issue to completion, shipped lane and lane two stages deeper | 282 and 282 cycles | 284 | `make test` (`dv/unit/mau_target`, `mau_target_deep`) |
@@ -142,7 +144,7 @@ the requirements.
 | four bootstraps under a uniform binary ring secret, one per context, first doorbell to each record | 1,318,223 to 1,327,745 cycles | none | `make test` (`dv/top/top_bootstrap_dense_1024`) |
 | whole-tree `PACK` of 2, 8 and 32 samples at N = 1,024 and of 8 at N = 2,048, doorbell to record | 67,911, 97,267, 247,378 and 200,881 cycles | none | `make test` (`dv/top/top_pack_tree_*`) |
 | BFV multiply over three primes with relinearization, N = 4,096, 16 lanes, job cycles in the record | 780,084 cycles | none | `make test` (`dv/top/top_bfv_mul_l3_4096`) |
-| key switch at N = 65,536 and L = 5, 256 lanes, admission to record, on the tree before the arithmetic unit and scratchpad changes of the same landing | 1,063,823 cycles | none | `make top-target` (`dv/top/top_keyswitch_levels_65536`) |
+| key switch at N = 65,536 and L = 5, 256 lanes, admission to record | not measured on this tree, 1,063,823 cycles on a tree before the arithmetic unit's present lane and the scratchpad's bank arbiters | none | `make top-target` (`dv/top/top_keyswitch_levels_65536`) |
 | 65,536-word limb load, 512 cycles of memory latency, ring traffic running | 4,096 beats in 4,829 cycles | none | `make test` (`dv/unit/dma_rate`) |
 | 4,096-word store at 256 lanes | 443 cycles | 444 (the two-row flop queue) | `make test` (`dv/unit/dma_rate`) |
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 482 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
@@ -237,17 +239,20 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   whose first timing update grows at least with the square of the constrained ports, so it is timed
   only as a netlist inside the glue, and its `read_bank_copy_reg` drives 16 lane pins with a
   2,381 ps slew before placement. The glue step fails for the three missing unit models.
-- `make pnr` passes for `lmf_host_top` only. `lmf_rel_top` (38,077 cells at 16 lanes) was stopped in
-  detailed routing after 6,021 s at 12.2 GB, with 9,869 violations after the first pass (+847.6 ps
-  setup and +0.3 ps hold after global routing). The other units are over 40,000 cells at 16 lanes and
+- `make pnr` passes for `lmf_host_top` only. Two attempts at `lmf_rel_top` (about 38,000 cells at 16
+  lanes) were stopped in detailed routing, on a tree before its kill and counter changes. At
+  `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.60 it had 9,869 violations after the first pass, after
+  6,021 s at 12.2 GB (+847.6 ps setup and +0.3 ps hold after global routing). At 30 and 0.50, set in
+  the environment and not in `syn/config.mk`, global routing took 12 s instead of 1,300 s (+860.3 ps
+  setup and +0.6 ps hold), and the router had 9,139 violations after its first pass and 6,838 at 30 %
+  of its second when it was stopped at 13.4 GB to free memory for the tests, about 70 minutes in. The other units are over 40,000 cells at 16 lanes and
   have not been laid out, so `make pnr` with its default `PNR_BLOCKS` fails. Netlist simulation
   covers the host and reliability units only, not the whole `lmf_top` netlist. The block is not
   released.
 - `make coverage` reports 51 of 238 cover points that no test hits as known misses (`dv/coverage/known_misses.tsv`):
   control-RAM double errors at the top, DMA and streamer reissues, residue errors inside the NTT
   unit's radix-2 butterflies, two same-cycle completions of the DMA and streamer operation tables, a
-  key request that waits, and 16 queues that never fill or never drain. The FIFO checkers are bound in
-  the unit tests only, because the upset campaigns fail their held-data assertion.
+  key request that waits, and 16 queues that never fill or never drain.
 - `make formal` proves the page pool only to 10 cycles, and not ownership through the handle and
   version tables, a cycle bound from a kill to every acknowledge, the bank arbiters, or the return of a
   killed context's bursts.
