@@ -2299,7 +2299,7 @@ the NTT side of the twiddle service, the scratchpad write port and the translati
      - slots empty after reset, the load clean
 
 The checkers in ``dv/sva`` cover the read address and data channels (hold, burst shape, 4 KB
-boundary, IDs below 32, at most 32 bursts, no ID reused while in flight, nothing valid or ready in
+boundary, IDs below 32, at most 32 bursts, at most two bursts on one ID, nothing valid or ready in
 reset), the translation and scratchpad handshakes, the twiddle service (responses follow requests,
 ready and error never together, the uncorrectable flag two cycles after a read), the slot rules
 (bindings balance, no read during a fill, no read before READY, no READY slot without a binding),

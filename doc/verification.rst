@@ -2512,6 +2512,42 @@ fault codes, 173 runs in all. We ran ``.ci/run`` on a clean clone of that tree w
 The whole run took 1,672 s and ended with ``179 passed, 0 failed``. Its 8,963 CPU seconds would
 take about 75 minutes on two cores, past the 60 that CI has there. We have not run it on two cores.
 
+The next tree added the kill, dispatch, burst and throughput tests, the binding port that takes one
+micro-operation per cycle, and the FIFO and skid checkers in every top-level build. ``.ci/run`` on a
+clean clone of it, on eight cores beside a netlist simulation and another clone's run, took 62
+minutes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall
+     - CPU
+   * - ``make lint``
+     - 224 s
+     - 460 s
+   * - ``make test``, 184 runs
+     - 2,134 s
+     - 14,741 s
+   * - ``make coverage``
+     - 7 s
+     - 8 s
+   * - ``make elab``
+     - 523 s
+     - 1,285 s
+   * - ``make formal``
+     - 353 s
+     - 376 s
+   * - ``make mutants``
+     - 476 s
+     - 1,596 s
+
+It ended with ``185 passed, 1 failed``. ``make coverage`` failed on seven cover points of the FIFO
+checkers at the top that no top-level test fills, which ``dv/coverage/known_misses.tsv`` now lists,
+and its report passes on the same data with that list. The 18,466 CPU seconds would take about 150
+minutes on two cores. Built without the FIFO and skid checkers, ``top_bfv_mul_limits_1024`` took
+151.8 CPU s against 169.9 s with them, on the same host at the same time.
+
 The steps keep both cores busy, so the run lasts about half its CPU time. In ``make test`` that
 time went to the following parts, each a single-threaded job on one core, from the build and run
 times in the run logs:
@@ -2834,8 +2870,7 @@ gadget word as a scalar), the memory manager's free pool and the NTT sequencer (
 twiddle beat). ``build/coverage/uncovered.txt`` lists them.
 
 Of the 240 cover points, 193 were hit. In that run the FIFO and skid checkers were bound in the
-unit tests only, and their points at the top have not been counted since. The 47 points never hit
-are:
+unit tests only. The 47 points never hit are:
 
 - ``c_cmd_fault_ctrl_ecc``, ``c_mmu_fault_ctrl_ecc`` and ``c_kill_ctrl_ecc`` of
   ``lmf_top_cover_chk``: no top-level test makes a double error in a control RAM (the ``mmu`` and

@@ -131,33 +131,39 @@ the requirements.
 | the NTT unit alone, cold and prefetched | 4,669 and 4,201 cycles | 4,800 | `make test` (`dv/unit/ntt_target`) |
 | eight back-to-back products of resident 65,536-word limbs through `lmf_top`, 256 lanes and 2,048 pages, per product | not measured on this tree, 276.87 cycles on a tree before the arithmetic unit's present lane | 284 (90 % of peak) | `make top-target` (`dv/top/top_target_mul`) |
 | one such product alone, doorbell-to-record difference, no target | not measured on this tree, 296 cycles on that earlier one | none | `make top-target` (`dv/top/top_target_mul`) |
-| eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product, shipped lane and lane two stages deeper | 278.50 and 277.25 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`, `top_mul_rate_deep`) |
-| one such product alone, doorbell-to-record difference, no target | 299 cycles | none | `make test` (`dv/top/top_mul_rate`) |
+| eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product, shipped lane and lane two stages deeper | 278.12 and 276.87 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`, `top_mul_rate_deep`) |
+| one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make test` (`dv/top/top_mul_rate`) |
 | the arithmetic unit alone at 256 lanes, one product, issue to completion, shipped lane and lane two stages deeper | 282 and 282 cycles | 284 | `make test` (`dv/unit/mau_target`, `mau_target_deep`) |
-| first limb read of the first job after reset, from its doorbell, after reset and after a reset in mid-traffic | 141 cycles each | 300 | `make test` (`dv/top/top_first_read`) |
-| pages of a faulted context holding 1,920 of 2,048 pages back in use, from the abort to the admission of a job needing them, two other contexts running | 278 cycles | 5,000 | `make test` (`dv/top/top_contain_release`) |
-| the same release with fifteen other contexts running chains of products and sums, from the abort to the kill acknowledge | 477 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
-| those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 4.6 % higher | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`) |
-| other contexts' work across a fault, fault-free and with the fault | 13,434 and 13,176 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
-| fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,001 upsets: all 1,106 scratchpad upsets corrected, 882 of 882 live lane upsets retried, 9 masked by the campaign's rules, 4 on idle registers, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
-| programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 513,116 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
-| four bootstraps under a uniform binary ring secret, one per context, first doorbell to each record | 1,318,223 to 1,327,745 cycles | none | `make test` (`dv/top/top_bootstrap_dense_1024`) |
-| whole-tree `PACK` of 2, 8 and 32 samples at N = 1,024 and of 8 at N = 2,048, doorbell to record | 67,911, 97,267, 247,378 and 200,881 cycles | none | `make test` (`dv/top/top_pack_tree_*`) |
-| BFV multiply over three primes with relinearization, N = 4,096, 16 lanes, job cycles in the record | 780,084 cycles | none | `make test` (`dv/top/top_bfv_mul_l3_4096`) |
+| first limb read of the first job after reset, from its doorbell, after reset and after a reset in mid-traffic | 140 cycles each | 300 | `make test` (`dv/top/top_first_read`) |
+| pages of a faulted context holding 1,920 of 2,048 pages back in use, from the abort to the admission of a job needing them, two other contexts running | 277 cycles | 5,000 | `make test` (`dv/top/top_contain_release`) |
+| the same release with fifteen other contexts running chains of products and sums, from the abort to the kill acknowledge | 577 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
+| those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 3.4 % higher | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`) |
+| other contexts' work across a fault, beside the victim's whole job and with the fault | 13,400 and 13,150 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
+| the same work alone and with the fault, so that only the kill and the victim's work up to it are compared | 12,990 and 13,122 cycles, 1.02 % more (fails, known) | at most 1 % more | `make test` (`dv/top/top_contain_throughput_alone`) |
+| four contexts aborted together, each with a read held by memory for 16,000 cycles, from the last abort to the admission of a job needing their pages | 860 cycles | 5,000 | `make test` (`dv/top/top_kill_four_held`) |
+| a running context's retire rate in the 5,000 cycles after those aborts against the 5,000 before | 1.16 % lower (fails, known) | at most 1 % lower | `make test` (`dv/top/top_kill_four_held`) |
+| abort of the admission queue's head waiting for pages, abort to its record, and to the admission of the job behind it | 539 and 17 cycles | 5,000 | `make test` (`dv/top/top_abort_queue_head`) |
+| dispatch from 1, 2, 8 and 12 contexts of sequences of 255 NOPs, released together, cycles between one context's micro-operations | 8.00, 8.00, 8.00 and 11.95 | 8, 8, 8 and 12 | `make test` (`dv/top/top_dispatch_rate`) |
+| the same with FREEs of unmapped handles from 8 contexts | 15.99 cycles (fails, known) | 8 | `make test` (`dv/top/top_dispatch_rate`) |
+| fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,098 scratchpad upsets corrected, 893 of 893 live lane upsets retried, 8 masked by the campaign's rules, 1 on an idle register, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
+| programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 512,317 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
+| four bootstraps under a uniform binary ring secret, one per context, first doorbell to each record | 1,317,369 to 1,329,605 cycles | none | `make test` (`dv/top/top_bootstrap_dense_1024`) |
+| whole-tree `PACK` of 2, 8 and 32 samples at N = 1,024 and of 8 at N = 2,048, doorbell to record | 67,911, 96,490, 247,378 and 200,548 cycles | none | `make test` (`dv/top/top_pack_tree_*`) |
+| BFV multiply over three primes with relinearization, N = 4,096, 16 lanes, job cycles in the record | 777,680 cycles | none | `make test` (`dv/top/top_bfv_mul_l3_4096`) |
 | key switch at N = 65,536 and L = 5, 256 lanes, admission to record | not measured on this tree, 1,063,823 cycles on a tree before the arithmetic unit's present lane and the scratchpad's bank arbiters | none | `make top-target` (`dv/top/top_keyswitch_levels_65536`) |
 | 65,536-word limb load, 512 cycles of memory latency, ring traffic running | 4,096 beats in 4,829 cycles | none | `make test` (`dv/unit/dma_rate`) |
 | 4,096-word store at 256 lanes | 443 cycles | 444 (the two-row flop queue) | `make test` (`dv/unit/dma_rate`) |
-| pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 482 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
+| pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 520 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
-| line and branch coverage of the RTL over the Verilator runs of `make test`, exclusions listed with reasons | 99.8 % of 6,089 lines and 98.9 % of 2,292 branches | 90 % each | `make coverage` |
-| cover points of the bound checkers | 187 of 238 hit, the other 51 listed as known misses | every point | `make coverage` |
+| line and branch coverage of the RTL over the Verilator runs of `make test`, exclusions listed with reasons | 99.8 % of 6,150 lines and 99.0 % of 2,302 branches | 90 % each | `make coverage` |
+| cover points of the bound checkers | 201 of 256 hit, the other 55 listed as known misses | every point | `make coverage` |
 | formal proofs | 11 proofs pass, 10 unbounded and the page pool bounded at 10 cycles | every proof | `make formal` |
 | mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
 | protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, on an earlier tree (not run on this one) | 519,614, 835,128, 1,320,813 and 730,824 states, no error | no error | `make model` |
 | layout of `lmf_host_top` at 16 lanes, 2,500 ps | 1,436 cells, slow corner setup +1,262.2 ps and hold +22.8 ps, fast corner +1,361.4 ps and +1.8 ps, 0 router violations | no negative slack, 0 violations | `make pnr` |
-| netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X | pass | `make netlist-sim` |
-| CI, `bash .ci/run` on a clean clone, this tree | 28 minutes on eight cores, not pinned (lint 156 s, test 1,006 s, coverage 4 s, elab 156 s, formal 136 s, mutants 213 s), 8,963 CPU s, `179 passed, 0 failed`. Not run on two cores, where half its CPU time is about 75 minutes | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
+| netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X (host netlist of 1,032 cells, reliability unit netlist of 38,047 cells, this tree) | pass | `make netlist-sim` |
+| CI, `bash .ci/run` on a clean clone of this tree before its last coverage list change | 62 minutes on eight cores, not pinned, beside a netlist simulation and the runs of another clone (lint 224 s, test 2,134 s, coverage 7 s, elab 523 s, formal 353 s, mutants 476 s), 18,466 CPU s, `185 passed, 1 failed`: `make coverage` failed on 7 cover points of the FIFO checkers bound at the top, which `dv/coverage/known_misses.tsv` now lists, and its report passes on the same data with that list. Not run on two cores, where its CPU time is about 150 minutes | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
 the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
@@ -199,15 +205,77 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   context's 1,904 pages at 16 lanes (the smallest limb takes 16 pages), so the others' rate still
   depends on admission and rises after the abort. Its checks that a kill does not pause other
   contexts (longest bind wait and retire gap during the kill against the longest before it) depend on
-  the load: they pass with 15 against 15 cycles and 114 against 165 here, and failed for two other
+  the load: they pass with 0 against 0 cycles and 106 against 110 here, and failed for two other
   chain lengths that were tried. The memory manager's kill sweep waits while more than two versions
   queue for release, for at most four bind or retire steps of other contexts. Neither the hold nor
   its bound is in the Murphi control pipeline model, and the bound is proved in pipeline steps
   (`make formal`), not measured in cycles under a steady stream of releases.
-- Not built: one context killed while the fifteen others free versions as fast as they can, and four
-  contexts faulting in the same cycle by different causes, have no top-level test. The reliability
-  unit kills one context at a time, so the time to free pages when many contexts fault together has
-  not been measured.
+- `top_kill_four_held` fails (known failing). Four contexts aborted with back-to-back writes, each
+  with a read that memory holds for 16,000 cycles, have their pages back 860 cycles after the
+  last abort and one ABORT record each, but a running context's retire rate drops by 1.16 % in the
+  5,000 cycles after the aborts against the 1 % limit. Four contexts faulting in the same cycle by
+  different causes, more than four contexts faulting together, and one context killed while the
+  fifteen others free versions as fast as they can have no top-level test.
+- Kills are served one at a time and each sweeps all 256 handles of its context. At about 577 cycles a
+  kill beside busy contexts, the ninth of nine contexts faulted together would get its pages back
+  after about 5,200 cycles, over the 5,000 of the specification (worked from the documents, not run).
+- A killed context's operation entry in the data DMA or the key streamer (four each) stays until its
+  bursts drain, so four killed operations with bursts held by memory fill a table and stop every
+  other context's loads and stores until they return. Ring bursts of killed contexts can likewise
+  hold all four ring slots, and the context manager's kill acknowledge waits for a ring request of
+  the killed context to be accepted.
+- A context aborted while its next micro-operation waits for a window slot holds the scoreboard's kill
+  acknowledge until a slot frees, so with the window full behind held reads this kill and every kill
+  after it wait for another context's bursts. Faulted contexts that wait for their kill keep their
+  window credit. Neither is tested.
+- A fault reaches its context two cycles after its report, so a JOB_END that retires in those cycles
+  (a job that ends exactly at its watchdog budget) still gets an OK record, followed by a fault record
+  with no job. The watchdog counts until the job's record is written, so a job that met its budget
+  but waits on a full completion ring can be faulted after its OK record.
+- A FAULT_CLEAR written while the context still drains its bursts is ignored by the context manager
+  but releases the context in the reliability unit, so a late error response of the dead job starts a
+  second kill and a second record. An aborted admission head is answered only when its own kill
+  starts, so the contexts queued behind it wait for every kill ahead of it. Neither is tested.
+- A bind that fails after some of its steps are taken: the documents do not say which steps are
+  undone, and no test puts a bind that reads the failed entry's destination right behind it.
+- `top_contain_throughput_alone` fails (known failing). Against the two other contexts run alone,
+  the fault costs them 13,122 against 12,990 cycles (1.02 %, limit 1 %). This baseline also
+  charges the victim's work up to the abort to the kill. A variant run outside the suite, with the
+  victim halted at the abort point instead, gave 13,111 cycles with the fault against 13,222 halted.
+  `top_contain_throughput` keeps the victim's whole job in its baseline and passes.
+- `top_dispatch_rate` fails (known failing) for FREEs of unmapped handles from 8 contexts, at 15.99
+  cycles per FREE in each context against 8, because each FREE takes a bind step and a retire step of
+  the memory manager's one step per cycle. Sequences of NOPs from 1 to 12 contexts meet the rate.
+- Binds, retires, deferred drops and a closing context's sweep share one memory manager step per
+  cycle, so only micro-operations with nothing to bind reach one per cycle for the block. The bind
+  queue of four hides short stalls from the bind port, so `kill_bind_wait` in
+  `top_contain_release_busy` sees a pause only once the queue fills. The scoreboard's unit test
+  returns bind results in transfer order only.
+- FAULT_COUNT[6] (data DMA) and the key load part of FAULT_COUNT[7] count failing operations, not
+  error responses, so an error on a held read of a killed LOAD is not counted and two failed bursts of
+  one LOAD count once. A key load's write-port check failure and an uncorrectable key buffer word both
+  count on FAULT_COUNT[7].
+- An NTT operation stops on a failed translation (`xlt_rsp_err`) as on a kill, but only
+  `dv/unit/ntt` makes the memory manager answer with it. The key streamer's testbench never drives it.
+  The permutation unit writes the zero pages of a failed answer into its tables, and they stay unused
+  only because `op_stop` rises before its generator leaves `G_WAIT`.
+- The permutation unit clears every lane's accumulators while `op_stop` is high, which at 256 lanes
+  is about 6,900 flops driven from one OR of two registers, and `lmf_perm_top` has not been
+  synthesized. The stopped `AUTO_COEF` case runs in the 16-lane `perm` test, not in `perm_full`, and
+  `top_kill_auto_coef_sweep` stops the operation by abort only. That the live `AUTO_COEF` is the
+  unit's next operation there is arranged by timing, not checked.
+- The top-level checker sees the order of one ID's read bursts only through where `RLAST` falls, so
+  two bursts of equal length returned in swapped order are caught only by the data compare. The unit
+  checkers `lmf_dma_top_chk` and `lmf_key_top_chk` allow two bursts per ID and check no order.
+- `EXTRACT` with CNT above 0 faults with `LMF_FAULT_UNCORR` (only one destination handle is bound),
+  while the reference model ignores CNT. No test covers it. Words 2 to 4 of fault records are not
+  checked by any test, because the record mask leaves them out.
+- `top_bfv_mod_switch_f1` has the reference model run the command as `RESCALE` with the same
+  operands, because the model's `bfv_mod_switch` takes no f, and checks the result against
+  round(c / q_l) from its definition.
+- The kill tests see a context's pages back at the waiting job's parameter-block read, so each
+  5,000-cycle figure also holds the admission and the fetch issue. A held read also holds back later
+  bursts on its AXI ID.
 - Some upsets have no check: the immediate descriptor word before the expander's sum, the gadget word,
   the scaling unit's setup registers for one cycle each, translated page addresses, addresses,
   strides, permutation exponents once checked, sample indices, and the page index and drop flag of an
@@ -269,6 +337,12 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
 - Sequence 24 (the whole packing tree) takes gadget levels 3 and 2 to 64 samples, a power of two,
   neither of which the block checks, and it leaves ciphertexts 1 to n - 1 mapped. The step sequences
   11 and 15 run on prime 0 only.
+- The 256-lane harness of `make top-target` does not build: Verilator refuses the upset injector's
+  writes to the middle registers of the subtractors in the NTT unit's radix-2 butterflies
+  (`dv/upset/lmf_modadd_upset.svh`, "Storing to parameter variable" for `q_mid_reg` and
+  `pred_res_mid_reg`), which the 16-lane builds accept. So `top_target_ntt`, `top_target_mul` and
+  `top_keyswitch_levels_65536` have not run on this tree, and their rows above give the figures of
+  earlier trees.
 - At 16 lanes the 65,536-point round trip and NTT-based product run in the NTT unit's own testbench
   (`ntt_large`, in place, because 2,048 pages hold two such limbs at 16 lanes), and through `lmf_top`
   only at 256 lanes under `make top-target`.
@@ -282,11 +356,12 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   per-context release counts. `make model` was not run on this tree.
 - The tests from a random initial state (`top_rand_init_*`, Verilator's `+verilator+rand+reset+2` on
   fixed seeds) cover reset, the registers and the mixed stream only.
-- `.ci/run` takes 8,963 CPU s, so on two cores it would take about 75 minutes against the 60 that CI
-  has there and the ten aimed at. It was not run on two cores on this tree. The coverage
-  instrumentation adds about 60 % to every top-level simulation, and the tests of the BFV multiply
-  over several primes, the dense-key bootstraps, the packing tree and the deeper arithmetic lane add
-  about 3,000 CPU s between them.
+- `.ci/run` took 18,466 CPU s on this tree (14,741 of them in `make test`, against 7,416 on the tree
+  before), so on two cores it would take about 150 minutes, against the 60 that CI has there and the
+  ten aimed at. It was not run on two cores. The FIFO and skid checkers now bound at the top add about 12 % to a top-level simulation
+  (`top_bfv_mul_limits_1024`: 169.9 against 151.8 CPU s built without them, on the same host at the
+  same time). The rest of the rise was not broken down. It was measured on a host loaded beside it,
+  and the coverage instrumentation still adds about 60 % to every top-level simulation.
 - The memory manager allocates about one page-list block every 4 cycles (about 2 pages per cycle),
   above what the units can fill but below one block per cycle.
 - The DMA load rate is held to 96 % of one beat per cycle rather than 97 %, because two cycles pass
