@@ -132,10 +132,10 @@ esac
 
 # RUN
 # A hung simulation is killed so that the suite always ends. Icarus runs the whole block at tens
-# of cycles a second, and a loaded two-core host has taken it past 20 minutes, so its top-level
-# runs get an hour. The cycle watchdog of the harness still bounds every run.
+# of cycles a second, and the longest Verilator runs of the block take about 20 minutes on a loaded
+# host, so every top-level run gets an hour. The cycle watchdog of the harness still bounds it.
 limit=1200
-[ $sim = icarus ] && [ ! -f "$testdir/test.f" ] && limit=3600
+[ ! -f "$testdir/test.f" ] && limit=3600
 start=$SECONDS
 timeout "${TEST_TIMEOUT:-$limit}" "${run[@]}" +casedir="$out/cases" "${args[@]}" "${coverage_file[@]}" >> "$log" 2>&1
 rc=$?
