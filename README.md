@@ -163,7 +163,7 @@ the requirements.
 | protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, on an earlier tree (not run on this one) | 519,614, 835,128, 1,320,813 and 730,824 states, no error | no error | `make model` |
 | layout of `lmf_host_top` at 16 lanes, 2,500 ps | 1,436 cells, slow corner setup +1,262.2 ps and hold +22.8 ps, fast corner +1,361.4 ps and +1.8 ps, 0 router violations | no negative slack, 0 violations | `make pnr` |
 | netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X (host netlist of 1,032 cells, reliability unit netlist of 38,047 cells, this tree) | pass | `make netlist-sim` |
-| CI, `bash .ci/run` on a clean clone of this tree before its last coverage list change | 62 minutes on eight cores, not pinned, beside a netlist simulation and the runs of another clone (lint 224 s, test 2,134 s, coverage 7 s, elab 523 s, formal 353 s, mutants 476 s), 18,466 CPU s, `185 passed, 1 failed`: `make coverage` failed on 7 cover points of the FIFO checkers bound at the top, which `dv/coverage/known_misses.tsv` now lists, and its report passes on the same data with that list. Not run on two cores, where its CPU time is about 150 minutes | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
+| CI, `bash .ci/run` on clean clones of this tree's RTL and tests, eight cores, not pinned, beside other jobs | first run: 62 minutes (lint 224 s, test 2,134 s, coverage 7 s, elab 523 s, formal 353 s, mutants 476 s), 18,466 CPU s, `185 passed, 1 failed`, the failure being `make coverage` on 7 cover points of the FIFO checkers at the top, which `dv/coverage/known_misses.tsv` now lists. Second run, with that list: lint, coverage and every test passed (test 2,364 s, 15,149 CPU s) but `top_bfv_mul_depth2_4096`, which the runner's 20-minute limit for a Verilator run stopped on the loaded host after it had passed in the first run. Top-level runs now get an hour, and no run has been made since that change | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
 the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
@@ -358,7 +358,9 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   fixed seeds) cover reset, the registers and the mixed stream only.
 - `.ci/run` took 18,466 CPU s on this tree (14,741 of them in `make test`, against 7,416 on the tree
   before), so on two cores it would take about 150 minutes, against the 60 that CI has there and the
-  ten aimed at. It was not run on two cores. The FIFO and skid checkers now bound at the top add about 12 % to a top-level simulation
+  ten aimed at. It was not run on two cores. `top_bfv_mul_depth2_4096` alone simulates for about
+  1,100 CPU s, close to the 20 minutes that a Verilator run had before the runner's limit for
+  top-level runs was raised to an hour. The FIFO and skid checkers now bound at the top add about 12 % to a top-level simulation
   (`top_bfv_mul_limits_1024`: 169.9 against 151.8 CPU s built without them, on the same host at the
   same time). The rest of the rise was not broken down. It was measured on a host loaded beside it,
   and the coverage instrumentation still adds about 60 % to every top-level simulation.
