@@ -352,7 +352,7 @@ requirements and the documents only. Where the covering test has not landed or f
        kill behind it wait for another context's bursts.
      - high
      - None yet. Listed in the known issues.
-     - Not tested.
+     - ``top_kill_full_window`` (fails).
    * - R4-4
      - Faulted contexts waiting for their kill keep their window credit and their sequencers keep
        expanding, so four contexts faulting together can take most of the window while the live
@@ -366,7 +366,7 @@ requirements and the documents only. Where the covering test has not landed or f
        and STORE. Held ring bursts of killed contexts can likewise hold all four ring slots.
      - high
      - None yet. Listed in the known issues.
-     - Not tested.
+     - ``top_kill_held_loads_live`` (fails) for the data DMA. The ring slots are not tested.
    * - R4-6
      - FAULT_CLEAR written while the context still drains: the reliability unit releases the context at the
        write while the context manager ignores it, and a late error response of the dead job then

@@ -843,6 +843,25 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        cycles of the expiry, the context's next job completes with OK and its result, and the
        killed context's record waits for its drain
      - Verilator
+   * - ``top_kill_full_window``
+     - 16, 256
+     - the full window below: the waiting job admitted within 5,000 cycles of the second abort,
+       each victim's ABORT record within 5,000 cycles of its own abort, exactly one record each,
+       the four blocked contexts' results once memory answers
+     - Verilator
+   * - ``top_kill_held_loads_live``
+     - 16, 256
+     - the live job below: admitted within 5,000 cycles of the last of four aborts, its time from
+       admission to record at most 1 % over the same job alone on the idle block, its result, one
+       ABORT record per victim
+     - Verilator
+   * - ``top_kill_mixed_causes``
+     - 16, 256
+     - five faults of three causes below: ``KILL`` seen within the budget plus 50 cycles of the
+       watchdog's parameter fetch, each waiter admitted within 5,000 cycles of the faults whose
+       pages it needs, a drop of at most 1 % in the running context's retire rate, one record each
+       with its own code, the survivors' results
+     - Verilator
    * - ``top_mixed_stream``
      - 16, 2,048
      - 25 jobs on 16 contexts (external products, CMUX and raw chains of ``NTT_FWD``, ``MUL``,
@@ -1175,11 +1194,95 @@ the job's parameter block, so a figure that ends at admission also contains the 
   declares 160 pages and has a budget of 3,000 cycles against eight transform round trips. Context 12
   queues a job of 200 pages. The expiry is at most the budget after context 8's parameter fetch, so
   the page figure is taken from that fetch with a limit of the budget plus 5,000 cycles.
+- Full window. Context 7 maps two limbs and stays in RUN, because its JOB_END is never rung.
+  Contexts 1 to 4 each dispatch a LOAD whose first burst is held 8,000 cycles and seven in-place
+  ``NEG`` behind it, eight window entries each, so the 32-entry window is full. Context 5 is
+  admitted with 16 pages and its LOAD waits for a slot (a guard sees no burst of it). Context 6
+  queues a job of 128 pages, which fits only with the pages of both, and contexts 5 and 7 are then
+  aborted back to back. Neither has a burst on the bus, so both records are held to 5,000 cycles.
+- Held loads beside a live job. Context 15 first runs a job of 224 pages (LOAD and STORE of one
+  limb) on the idle block. Contexts 0 to 3 then each load a limb, negate it and, behind a FENCE,
+  load a third limb whose first burst is held 6,000 cycles (48 pages each). Once the four held
+  reads are out, context 15 queues the same job again, and the four aborts follow back to back.
+  The job's time runs from the first read of its parameter block to the address handshake of its
+  record in both runs. A job's throughput is the inverse of that time, so the 1 % allowed on the
+  other contexts' throughput is applied as at most 1 % more time than alone.
+- Mixed causes. Context 0 runs a chain of 240 dependent ``ADD``. Contexts 10, 11 and 8 load a limb
+  and, behind a FENCE, a limb held 14,000 cycles. Context 12 maps two limbs and stays in RUN.
+  Context 9 loads a limb whose reads memory answers after 8,000 cycles, the first with SLVERR.
+  Context 8 has a budget of 8,200 cycles, so it expires just after the SLVERR. Contexts 10 to 12
+  are aborted 100 cycles after context 8 is seen in KILL. Context 13 queues a job of 112 pages,
+  which needs the pages of contexts 8 and 9, and context 14, behind it, a job of 96 pages, which
+  needs those of the three aborted contexts. The rate windows of context 0 meet where context 9 is
+  first seen in KILL, and the 5,000 cycles before it hold no work of the victims. Each waiter's
+  admission is taken from the events that bound its faults: the SLVERR's read address plus
+  its latency, the watchdog's parameter fetch plus the budget, and the last abort.
 
 The specification gives no bound on the record of a context that has no burst to drain, so the
 queue head tests hold it to the same 5,000 cycles. It also does not say when an abort or an expiry
 reaches the context. The tests rely instead on jobs whose JOB_END cannot retire before their held
 reads return.
+
+The specification does not say when an error response on a data read becomes a fault of its
+context. When the other bursts of the failing limb are held longer than the one with SLVERR,
+context 9 reads END until the last of them returns. The mixed test therefore answers every burst
+of that limb after the same 8,000 cycles, so the SLVERR's read address plus its latency bounds the
+fault.
+
+We ran the three tests in Verilator on this tree. All three fail, and each run takes under
+3 s of wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - figure
+     - measured
+     - limit
+   * - ``top_kill_full_window``
+     - ``waiter_admitted_after_abort``
+     - 7,456 cycles (fails)
+     - 5,000
+   * - ``top_kill_full_window``
+     - ``victim_record_after_abort``, context 5
+     - 7,438 cycles (fails)
+     - 5,000
+   * - ``top_kill_full_window``
+     - ``holder_record_after_abort``, context 7
+     - 7,708 cycles (fails)
+     - 5,000
+   * - ``top_kill_held_loads_live``
+     - ``live_admitted_after_last_abort``
+     - 812 cycles
+     - 5,000
+   * - ``top_kill_held_loads_live``
+     - ``live_job_beside_kills`` against ``live_job_alone``
+     - 4,796 against 720 cycles (fails)
+     - 727 (1 % over)
+   * - ``top_kill_mixed_causes``
+     - ``watchdog_kill_seen``
+     - 8,316 cycles (fails)
+     - 8,250
+   * - ``top_kill_mixed_causes``
+     - ``first_admitted_after_slverr`` and ``_after_watchdog``
+     - 8,386 and 8,340 cycles
+     - 13,064 and 13,200
+   * - ``top_kill_mixed_causes``
+     - ``last_admitted_after_last_abort``
+     - 758 cycles
+     - 5,000
+   * - ``top_kill_mixed_causes``
+     - ``runner_retire_rate``
+     - 3.30 % lower (fails)
+     - 1 %
+
+In the full window test the waiter and both records wait until the held reads of contexts 1 to 4
+return, although neither victim has a burst of its own. In the held loads test the live job is
+admitted in time, but its record waits until the victims' held reads return. Every other check of
+the two tests passed, among them every result and exactly one record per victim. In the mixed test
+the watchdog's kill reaches context 8 116 cycles after its count reaches the budget (word 4 of its
+record reads 8,316), while the kill of context 9 is under way. Its pages and the aborted
+contexts' still came back in time.
 
 Status
 ------

@@ -427,3 +427,420 @@ def watchdog_drain_case(outdir, budget, held_cycles, rounds, seed):
     bench.read(b.ERRLOG_STATUS, 2, 0x8000003F)
     bench.save()
     print(f"budget {budget} cycles, {rounds} transform round trips, read held {held_cycles} cycles")
+
+
+# KILLS BEHIND A FULL WINDOW
+# Context 7 (X) maps two limbs and stays in RUN, because its JOB_END is never rung. Contexts 1 to 4
+# each put a LOAD whose first burst memory holds and seven in-place NEGs behind it into the window,
+# eight entries each, so the window is full. Context 5 (V) is admitted but its LOAD waits for a
+# window slot. Context 6 (W) queues a job that fits only with the pages of V and X, and V and X are
+# aborted back to back. Neither victim has a burst on the bus, so nothing of theirs waits for the
+# held reads.
+def full_window_case(outdir, held_cycles, seed):
+    bench = new_bench(outdir, seed)
+    degree, logn, limb = 1024, 10, 4096
+    holder, blockers, victim, waiter = 7, (1, 2, 3, 4), 5, 6
+
+    q, params = prime_params(bench, degree)
+    param_addr = bench.param_block(params)
+    waiter_param = bench.param_block(params)
+    holder_in = bench.put_limbs(bench.random_limbs(1, degree, q))
+    blocker_in = bench.put_limbs(bench.random_limbs(len(blockers), degree, q))
+    victim_in = bench.put_limbs(bench.random_limbs(1, degree, q))
+    waiter_in = bench.put_limbs(bench.random_limbs(1, degree, q))
+    blocker_out = bench.buffer(len(blockers) * limb, output=True)
+    victim_out = bench.buffer(limb, output=True)
+    waiter_out = bench.buffer(limb, output=True)
+
+    # HOLDER
+    holder_ctx = bench.context(holder)
+    holder_ctx.begin(0x700, params, peak=2 * degree // (4 * LANES), param_addr=param_addr)
+    holder_ctx.add(cmd.load(0, holder_in, logn))
+    holder_ctx.add(cmd.uop("NEG", dst=1, src0=0, logn=logn))
+    held_tail = holder_ctx.tail
+    holder_job = holder_ctx.end(expect_code=FAULT_ABORT)
+
+    # BLOCKERS
+    blocker_ctxs = [bench.context(c) for c in blockers]
+    blocker_jobs = []
+    for k, ctx in enumerate(blocker_ctxs):
+        source = blocker_in + k * limb
+        ctx.begin(0x100 * ctx.index + 1, params, param_addr=param_addr)
+        ctx.add(cmd.load(0, source, logn))
+        for _ in range(7):
+            ctx.add(cmd.uop("NEG", dst=0, src0=0, logn=logn))
+        ctx.add(cmd.store(0, blocker_out + k * limb, logn))
+        blocker_jobs.append(ctx.end())
+        hold(bench, k, source, 1024, held_cycles)
+
+    # VICTIM AND WAITER
+    victim_ctx = bench.context(victim)
+    victim_ctx.begin(0x500, params, param_addr=param_addr)
+    victim_ctx.add(cmd.load(0, victim_in, logn))
+    victim_ctx.add(cmd.store(0, victim_out, logn))
+    victim_job = victim_ctx.end(expect_code=FAULT_ABORT)
+
+    # The waiter's peak is every page that the blockers have not reserved.
+    waiter_ctx = bench.context(waiter)
+    waiter_peak = PAGES - sum(job.peak for job in blocker_jobs)
+    waiter_ctx.begin(0x600, params, peak=waiter_peak, param_addr=waiter_param)
+    waiter_ctx.add(cmd.load(0, waiter_in, logn))
+    waiter_ctx.add(cmd.store(0, waiter_out, logn))
+    waiter_job = waiter_ctx.end()
+
+    # HOLDER RUNS AND STAYS
+    bench.line(f"doorbell {holder} {held_tail}")
+    bench.poll(holder_ctx.reg("CTX_STATUS"), 0x7, b.STATE["RUN"])
+    bench.wait(300)
+
+    # WINDOW FILLS
+    for ctx in blocker_ctxs:
+        ctx.doorbell()
+    bench.wait(400)
+    for k in range(len(blockers)):
+        bench.line("drain 0 0")
+        bench.line(f"drain_range {blocker_in + k * limb:x} {blocker_in + k * limb + 1024:x}")
+        bench.line("drain_open 1")
+    bench.line("drain 0 0")
+
+    # VICTIM ADMITTED, ITS LOAD HELD BACK
+    bench.line(f"guard {victim_in:x} {victim_in + limb:x}")
+    victim_ctx.doorbell()
+    bench.poll(victim_ctx.reg("CTX_STATUS"), 0x7, b.STATE["RUN"])
+    waiter_ctx.doorbell()
+    bench.poll(waiter_ctx.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
+    bench.wait(200)
+    bench.line("guard_check 0")
+    bench.read(holder_ctx.reg("CTX_STATUS"), b.STATE["RUN"], 0x7)
+    bench.read(victim_ctx.reg("CTX_STATUS"), b.STATE["RUN"], 0x7)
+    bench.read(waiter_ctx.reg("CTX_STATUS"), b.STATE["QUEUED"], 0x7)
+
+    # ABORTS
+    watch_read(bench, waiter_param, 64)
+    bench.write(victim_ctx.reg("ABORT"), 1)
+    bench.line("mark 1 write")
+    bench.write(holder_ctx.reg("ABORT"), 1)
+    bench.line("mark 2 write")
+
+    # WAITER ADMITTED
+    # The timeouts run past the held reads, so that a late event still gives its figure.
+    late = held_cycles + 5000
+    bench.line(f"mark 3 watch {late}")
+    bench.line(f"figure waiter_admitted_after_abort 3 2 {KILL_BOUND}")
+
+    # VICTIM RECORDS
+    victim_ctx.wait_record(victim_ctx.fault_record(FAULT_ABORT, victim_job), timeout=late)
+    bench.line("mark 4 record")
+    bench.line(f"figure victim_record_after_abort 4 1 {KILL_BOUND}")
+    holder_ctx.wait_record(holder_ctx.fault_record(FAULT_ABORT, holder_job), timeout=late)
+    bench.line("mark 5 record")
+    bench.line(f"figure holder_record_after_abort 5 2 {KILL_BOUND}")
+    bench.read(victim_ctx.reg("CTX_STATUS"), status(FAULTED, FAULT_ABORT), 0xFF07)
+    bench.read(holder_ctx.reg("CTX_STATUS"), status(FAULTED, FAULT_ABORT), 0xFF07)
+
+    # BLOCKERS AND WAITER COMPLETE
+    for ctx, job in zip(blocker_ctxs, blocker_jobs):
+        ctx.wait_record(job.record, timeout=held_cycles + 20000)
+    bench.compare([(blocker_out, len(blockers) * limb)])
+    waiter_ctx.wait_record(waiter_job.record, timeout=20000)
+    bench.compare([(waiter_out, limb)])
+
+    # ONE RECORD EACH
+    bench.wait(1000)
+    for ctx in (victim_ctx, holder_ctx):
+        bench.read(ctx.reg("CPL_INDEX"), 0x10001)
+    fault_bits = (1 << victim | 1 << holder) << 16
+    done_bits = sum(1 << c for c in blockers) | 1 << waiter
+    bench.read(b.IRQ_STATUS, fault_bits | done_bits)
+    bench.read(b.ERRLOG_STATUS, 2, 0x8000003F)
+    bench.save()
+    print(f"holder peak {holder_job.peak}, blocker peaks {[job.peak for job in blocker_jobs]}, "
+          f"victim peak {victim_job.peak}, waiter peak {waiter_peak}, first bursts held "
+          f"{held_cycles} cycles")
+
+
+# A JOB BESIDE FOUR HELD KILLS
+# Context 15 runs a job of 224 pages (LOAD, STORE) on the idle block first, for its baseline. Contexts
+# 0 to 3 then each map two limbs and, behind a FENCE, load a third whose first burst memory holds.
+# Context 15 queues the same job again, which fits only with every victim's pages back, and the four
+# victims are aborted back to back. The job's time from admission to its record is held to the
+# baseline plus the 1 % that the requirements allow the other contexts' throughput.
+def held_loads_live_case(outdir, held_cycles, settle, seed):
+    bench = new_bench(outdir, seed)
+    degree, logn, limb = 1024, 10, 4096
+    victims, live = (0, 1, 2, 3), 15
+    live_peak = 224
+
+    q, params = prime_params(bench, degree)
+    param_addr = bench.param_block(params)
+    live_param = bench.param_block(params)
+    victim_in = bench.put_limbs(bench.random_limbs(len(victims), degree, q))
+    held_in = bench.put_limbs(bench.random_limbs(len(victims), degree, q))
+    live_in = bench.put_limbs(bench.random_limbs(2, degree, q))
+    live_out = bench.buffer(2 * limb, output=True)
+    victim_out = bench.buffer(len(victims) * limb, output=True)
+    live_ctx = bench.context(live)
+
+    def live_job(number, round_index):
+        live_ctx.begin(number, params, peak=live_peak, param_addr=live_param)
+        live_ctx.add(cmd.load(0, live_in + round_index * limb, logn))
+        live_ctx.add(cmd.store(0, live_out + round_index * limb, logn))
+        return live_ctx.end()
+
+    # BASELINE ON THE IDLE BLOCK
+    # Admission is the first read of the parameter block.
+    job = live_job(0xF00, 0)
+    watch_read(bench, live_param, 64)
+    live_ctx.doorbell()
+    bench.line("mark 0 watch 5000")
+    live_ctx.wait_record(job.record, timeout=20000)
+    bench.line("mark 1 record")
+    bench.line("span 2 1 0")
+    bench.line("figure live_job_alone 2 -1 0")
+    bench.compare([(live_out, limb)])
+
+    # VICTIMS
+    victim_ctxs = [bench.context(c) for c in victims]
+    victim_jobs = []
+    for k, ctx in enumerate(victim_ctxs):
+        ctx.begin(0x100 * ctx.index + 1, params, param_addr=param_addr)
+        ctx.add(cmd.load(0, victim_in + k * limb, logn))
+        ctx.add(cmd.uop("NEG", dst=1, src0=0, logn=logn))
+        ctx.add(cmd.fence())
+        ctx.add(cmd.load(2, held_in + k * limb, logn))
+        ctx.add(cmd.store(2, victim_out + k * limb, logn))
+        victim_jobs.append(ctx.end(expect_code=FAULT_ABORT))
+        hold(bench, k, held_in + k * limb, 1024, held_cycles)
+    reserved = sum(job.peak for job in victim_jobs)
+    if live_peak <= PAGES - reserved + (len(victims) - 1) * victim_jobs[0].peak:
+        raise ValueError("the live job must need the pages of every victim")
+
+    # HELD READS OUT
+    for ctx in victim_ctxs:
+        ctx.doorbell()
+    bench.wait(settle)
+    for k in range(len(victims)):
+        bench.line("drain 0 0")
+        bench.line(f"drain_range {held_in + k * limb:x} {held_in + k * limb + 1024:x}")
+        bench.line("drain_open 1")
+    bench.line("drain 0 0")
+
+    # LIVE JOB QUEUED
+    job = live_job(0xF01, 1)
+    live_ctx.doorbell()
+    bench.poll(live_ctx.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
+    bench.wait(200)
+    bench.read(live_ctx.reg("CTX_STATUS"), b.STATE["QUEUED"], 0x7)
+
+    # ABORTS
+    watch_read(bench, live_param, 64)
+    for ctx in victim_ctxs:
+        bench.write(ctx.reg("ABORT"), 1)
+    bench.line("mark 3 write")
+
+    # ADMISSION AND JOB TIME
+    # The timeouts run past the held reads, so that a late event still gives its figure.
+    bench.line(f"mark 4 watch {held_cycles + 5000}")
+    bench.line(f"figure live_admitted_after_last_abort 4 3 {KILL_BOUND}")
+    for ctx in victim_ctxs:
+        bench.read(ctx.reg("CTX_STATUS"), status(KILL, FAULT_ABORT), 0xFF07)
+    live_ctx.wait_record(job.record, timeout=held_cycles + 10000)
+    bench.line("mark 5 record")
+    bench.line("span 6 5 4")
+    bench.line("figure live_job_beside_kills 6 -1 0")
+    bench.line("ratio live_job_time 6 2 1")
+    bench.compare([(live_out + limb, limb)])
+
+    # ONE RECORD EACH
+    for ctx, victim_job in zip(victim_ctxs, victim_jobs):
+        ctx.wait_record(ctx.fault_record(FAULT_ABORT, victim_job), timeout=held_cycles + 10000)
+    bench.wait(1000)
+    for ctx in victim_ctxs:
+        bench.read(ctx.reg("CPL_INDEX"), 0x10001)
+        bench.read(ctx.reg("CTX_STATUS"), status(FAULTED, FAULT_ABORT), 0xFF07)
+    fault_bits = sum(1 << c for c in victims) << 16
+    bench.read(b.IRQ_STATUS, fault_bits | 1 << live)
+    bench.read(b.ERRLOG_STATUS, len(victims), 0x8000003F)
+    bench.save()
+    print(f"victim peak {victim_jobs[0].peak}, live peak {live_peak}, first bursts held "
+          f"{held_cycles} cycles")
+
+
+# FIVE KILLS OF THREE CAUSES
+# Context 0 runs a chain of additions throughout. Contexts 10, 11 (aborted) and 8 (watchdog) each
+# load a limb and, behind a FENCE, a second one whose reads memory holds. Context 12 (aborted) maps
+# two limbs and stays in RUN. Context 9 loads a limb whose reads memory answers late, the first with
+# SLVERR. Context 13 queues a job that fits only with the pages of contexts 8 and 9, and context 14
+# one that needs the aborted contexts' pages as well. The watchdog expires shortly after the SLVERR
+# and the aborts follow at once.
+def mixed_causes_case(outdir, held_cycles, error_cycles, budget, abort_delay, chain, settle,
+                      window, seed):
+    bench = new_bench(outdir, seed)
+    degree, logn, limb = 1024, 10, 4096
+    runner, timed, erred, holder, first_waiter, last_waiter = 0, 8, 9, 12, 13, 14
+    drained = (10, 11, timed)
+    aborted = (10, 11, holder)
+    victims = drained + (erred, holder)
+    fault_data = cmd.FAULT["DATA_BUS"]
+    slverr = 2
+
+    q, params = prime_params(bench, degree)
+    param_addr = bench.param_block(params)
+    timed_param = bench.param_block(params)
+    first_param = bench.param_block(params)
+    last_param = bench.param_block(params)
+    runner_in = bench.put_limbs(bench.random_limbs(2, degree, q))
+    victim_in = bench.put_limbs(bench.random_limbs(len(drained) + 1, degree, q))
+    held_in = bench.put_limbs(bench.random_limbs(len(drained) + 1, degree, q))
+    error_in = held_in + len(drained) * limb
+    waiter_in = bench.put_limbs(bench.random_limbs(1, degree, q))
+    runner_out = bench.buffer(2 * limb, output=True)
+    victim_out = bench.buffer(len(drained) * limb, output=True)
+    waiter_out = bench.buffer(limb, output=True)
+
+    # RUNNER
+    # Its ring is larger than the usual 64 slots, so it is placed in the buffer area.
+    runner_ctx = bench.context(runner, ring_log=8, ring_base=bench.buffer(64 << 8))
+    runner_ctx.begin(0x000, params, param_addr=param_addr)
+    runner_ctx.add(cmd.load(0, runner_in, logn, cnt=1, stride=limb))
+    for _ in range(chain):
+        runner_ctx.add(cmd.uop("ADD", dst=0, src0=0, src1=1, logn=logn))
+    runner_ctx.add(cmd.store(0, runner_out, logn, cnt=1, stride=limb))
+    runner_job = runner_ctx.end()
+
+    # VICTIMS
+    ctxs = {}
+    jobs = {}
+    for k, index in enumerate(drained):
+        ctx = bench.context(index, wdog=budget if index == timed else 0)
+        ctx.begin(0x100 * index + 1, params,
+                  param_addr=timed_param if index == timed else param_addr)
+        ctx.add(cmd.load(0, victim_in + k * limb, logn))
+        ctx.add(cmd.fence())
+        ctx.add(cmd.load(1, held_in + k * limb, logn))
+        ctx.add(cmd.store(1, victim_out + k * limb, logn))
+        ctxs[index] = ctx
+        jobs[index] = ctx.end(expect_code=FAULT_WATCHDOG if index == timed else FAULT_ABORT)
+
+    ctx = ctxs[holder] = bench.context(holder)
+    ctx.begin(0x100 * holder + 1, params, param_addr=param_addr)
+    ctx.add(cmd.load(0, victim_in + len(drained) * limb, logn))
+    ctx.add(cmd.uop("NEG", dst=1, src0=0, logn=logn))
+    holder_tail = ctx.tail
+    jobs[holder] = ctx.end(expect_code=FAULT_ABORT)
+
+    ctx = ctxs[erred] = bench.context(erred)
+    ctx.begin(0x100 * erred + 1, params, param_addr=param_addr)
+    ctx.add(cmd.load(0, error_in, logn))
+    jobs[erred] = ctx.end(expect_code=fault_data)
+
+    hold(bench, 0, held_in, len(drained) * limb, held_cycles)
+    hold(bench, 1, error_in, limb, error_cycles)
+    bench.line(f"error data 0 {error_in:x} {error_in + 1023:x} {slverr} 2")
+
+    # WAITERS
+    # The first keeps its pages to the end, so that the second needs the aborted contexts'.
+    reserved = runner_job.peak + sum(job.peak for job in jobs.values())
+    first_peak = PAGES - reserved + jobs[timed].peak + jobs[erred].peak
+    last_peak = sum(jobs[index].peak for index in aborted)
+    first_ctx = bench.context(first_waiter)
+    first_ctx.begin(0xD00, params, peak=first_peak, param_addr=first_param)
+    first_ctx.add(cmd.uop("NOP"))
+    first_tail = first_ctx.tail
+    first_job = first_ctx.end()
+    last_ctx = bench.context(last_waiter)
+    last_ctx.begin(0xE00, params, peak=last_peak, param_addr=last_param)
+    last_ctx.add(cmd.load(0, waiter_in, logn))
+    last_ctx.add(cmd.store(0, waiter_out, logn))
+    last_job = last_ctx.end()
+
+    # START
+    # The victims' loads are done before the window that ends at the first fault, so that window
+    # holds the runner's work alone.
+    runner_ctx.doorbell()
+    bench.poll(runner_ctx.reg("CTX_STATUS"), 0x7, b.STATE["RUN"])
+    bench.line(f"doorbell {holder} {holder_tail}")
+    for index in (10, 11):
+        ctxs[index].doorbell()
+    watch_read(bench, error_in, 1024)
+    ctxs[erred].doorbell()
+    bench.line("mark 1 watch 5000")
+    watch_read(bench, timed_param, 64)
+    ctxs[timed].doorbell()
+    bench.line("mark 2 watch 5000")
+    bench.wait(settle)
+    for k in range(len(drained)):
+        bench.line("drain 0 0")
+        bench.line(f"drain_range {held_in + k * limb:x} {held_in + (k + 1) * limb:x}")
+        bench.line("drain_open 1")
+    bench.line("drain 0 0")
+    bench.line(f"doorbell {first_waiter} {first_tail}")
+    bench.poll(first_ctx.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
+    last_ctx.doorbell()
+    bench.poll(last_ctx.reg("CTX_STATUS"), 0x7, b.STATE["QUEUED"])
+    bench.read(ctxs[holder].reg("CTX_STATUS"), b.STATE["RUN"], 0x7)
+
+    # SLVERR, WATCHDOG, ABORTS
+    # The IRQ_MASK writes change nothing and mark when a fault was seen. The budget puts the expiry
+    # after the SLVERR, so that each poll starts before its own fault.
+    watch_read(bench, first_param, 64)
+    bench.poll(ctxs[erred].reg("CTX_STATUS"), 0xFF07, status(KILL, fault_data), 20000)
+    bench.write(b.IRQ_MASK, 0)
+    bench.line("mark 3 write")
+    bench.poll(ctxs[timed].reg("CTX_STATUS"), 0xFF07, status(KILL, FAULT_WATCHDOG), 20000)
+    bench.write(b.IRQ_MASK, 0)
+    bench.line("mark 8 write")
+    bench.wait(abort_delay)
+    for index in aborted:
+        bench.write(ctxs[index].reg("ABORT"), 1)
+    bench.line("mark 5 write")
+    bench.read(ctxs[timed].reg("CTX_STATUS"), status(KILL, FAULT_WATCHDOG), 0xFF07)
+
+    # FAULTS SEEN
+    # The context reads KILL from the cycle after its expiry, which comes at most the budget after
+    # the parameter fetch, and the poll adds one register read.
+    bench.line(f"figure watchdog_kill_seen 8 2 {budget + 50}")
+    bench.line("span 7 5 3")
+    bench.line("figure aborts_after_slverr_seen 7 -1 0")
+
+    # PAGES BACK
+    # The SLVERR comes no earlier than error_cycles after its read address, and the limit allows
+    # the rest of the limb's beats after it. The second waiter is admitted after the first,
+    # because the queue has no bypass, so its watch is set once the first is seen.
+    late = held_cycles + 5000
+    bench.line(f"mark 4 watch {late}")
+    bench.line(f"figure first_admitted_after_slverr 4 1 {error_cycles + limb // 64 + KILL_BOUND}")
+    bench.line(f"figure first_admitted_after_watchdog 4 2 {budget + KILL_BOUND}")
+    watch_read(bench, last_param, 64)
+    bench.line(f"mark 6 watch {late}")
+    bench.line(f"figure last_admitted_after_last_abort 6 5 {KILL_BOUND}")
+
+    # RUNNER RATE
+    bench.line(f"context_rate runner_retire_rate {runner} 3 {window} 1")
+    bench.line(f"retire_trace 3 {window} {window} 500")
+
+    # ONE RECORD EACH
+    for index in victims:
+        ctxs[index].wait_record(ctxs[index].fault_record(jobs[index].code, jobs[index]),
+                                timeout=late + 5000)
+    bench.wait(1000)
+    for index in victims:
+        bench.read(ctxs[index].reg("CPL_INDEX"), 0x10001)
+        bench.read(ctxs[index].reg("CTX_STATUS"), status(FAULTED, jobs[index].code), 0xFF07)
+
+    # SURVIVORS
+    last_ctx.wait_record(last_job.record, timeout=20000)
+    bench.compare([(waiter_out, limb)])
+    bench.line(f"doorbell {first_waiter} {first_ctx.tail}")
+    first_ctx.wait_record(first_job.record, timeout=20000)
+    runner_ctx.wait_record(runner_job.record, timeout=100000)
+    bench.compare([(runner_out, 2 * limb)])
+    fault_bits = sum(1 << c for c in victims) << 16
+    done_bits = 1 << runner | 1 << first_waiter | 1 << last_waiter
+    bench.read(b.IRQ_STATUS, fault_bits | done_bits)
+    bench.read(b.ERRLOG_STATUS, len(victims), 0x8000003F)
+    bench.read(b.FAULT_COUNT + 4 * 12, 1)
+    bench.save()
+    print(f"runner peak {runner_job.peak}, victim peaks {[jobs[c].peak for c in victims]}, "
+          f"waiter peaks {first_peak} and {last_peak}, reads held {held_cycles} cycles, SLVERR "
+          f"after {error_cycles}, budget {budget}")
