@@ -308,9 +308,14 @@ module lmf_sb_top (
   // The bind port is one register, so dispatch stalls while bind_ready is low. The credit is
   // looked up only with a dispatch offered, because the context field is unknown before the first.
   // The binding result comes back later by tag, and the entry waits in the bind phase until then.
-  assign disp_ready = rst_n && (|free_slot) && (!disp_valid || credit_reg[new_ctx]) &&
-      (!bind_valid_reg || bind_ready);
-  assign alloc = disp_valid && disp_ready;
+  // A dispatch of the context under kill is taken and dropped without a slot, because with the
+  // window full of other contexts' work it would otherwise hold the kill until one of them retires.
+  wire             disp_killed;
+
+  assign disp_killed = disp_valid && kill_valid_reg && (new_ctx == kill_ctx_reg);
+  assign disp_ready = rst_n && (disp_killed || ((|free_slot) && (!disp_valid ||
+      credit_reg[new_ctx]) && (!bind_valid_reg || bind_ready)));
+  assign alloc = disp_valid && disp_ready && !disp_killed;
   assign alloc_slot = alloc ? free_slot : {SLOTS{1'b0}};
 
   always @(posedge clk) begin
@@ -471,12 +476,11 @@ module lmf_sb_top (
 
   // KILL
   // The context is acknowledged once it holds no entry, its last retire pulse has been sent and
-  // its fault report has left, and no dispatch for it is being taken in the same cycle.
+  // its fault report has left. Its dispatches are dropped from the registered kill on.
   wire kill_match;
   assign kill_match = kill_valid && kill_valid_reg && (kill_ctx == kill_ctx_reg);
   assign kill_ack = rst_n && kill_match && empty_reg[kill_ctx_reg] &&
-      !fault_pending[kill_ctx_reg] && !(ret_valid_reg && (ret_ctx_reg == kill_ctx_reg)) &&
-      !(disp_valid && (new_ctx == kill_ctx_reg));
+      !fault_pending[kill_ctx_reg] && !(ret_valid_reg && (ret_ctx_reg == kill_ctx_reg));
 
   wire [CTXS-1:0] unblock;
   generate

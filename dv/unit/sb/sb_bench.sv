@@ -317,6 +317,9 @@ module sb_bench (
 
   // expander
   integer offer_seq;
+  reg     kill_seen;  // kill_valid one edge earlier, as the scoreboard registers it
+  reg     [CTX_W-1:0] kill_seen_ctx;
+  integer n_disp_dropped;
   integer offer_ctx_next;
 
   // reservation answers
@@ -819,6 +822,8 @@ module sb_bench (
       abort_at = 0;
       offer_seq = -1;
       offer_ctx_next = 0;
+      kill_seen = 1'b0;
+      kill_seen_ctx = {CTX_W{1'b0}};
       disp_valid = 1'b0;
       disp_uop = {UOP_W{1'b0}};
       iss_ready = {PORTS{1'b0}};
@@ -863,6 +868,7 @@ module sb_bench (
     ret_delay = 0;
     release_period = 0;
     n_dispatch = 0;
+    n_disp_dropped = 0;
     n_issue = 0;
     n_reissue = 0;
     n_twiddle = 0;
@@ -898,18 +904,25 @@ module sb_bench (
       seq = offer_seq;
       c   = s_ctx[seq];
       if (disp_uop !== s_uop[seq]) fail("dispatch payload changed", seq);
-      // a slot whose retire pulse is out in this cycle was freed one edge earlier
-      t = c_window[c];
-      if (ret_valid && (tag_seq[ret_tag] >= 0) && (s_ctx[tag_seq[ret_tag]] == c)) t = t - 1;
-      if (t >= CREDIT) fail("dispatch beyond the context credit", seq);
-      c_window[c] = c_window[c] + 1;
-      s_state[seq] = S_DISPATCHED;
-      s_disp_cycle[seq] = cycle;
-      bind_fifo[bind_tail%64] = seq;
-      bind_tail = bind_tail + 1;
-      n_dispatch = n_dispatch + 1;
-      offer_seq = -1;
-      if (s_job_end[seq]) c_ended[c] = 1;
+      if (kill_seen && (kill_seen_ctx == c[CTX_W-1:0])) begin
+        // taken and dropped under the registered kill, with no slot and no binding
+        s_state[seq] = S_DROPPED;
+        n_disp_dropped = n_disp_dropped + 1;
+        offer_seq = -1;
+      end else begin
+        // a slot whose retire pulse is out in this cycle was freed one edge earlier
+        t = c_window[c];
+        if (ret_valid && (tag_seq[ret_tag] >= 0) && (s_ctx[tag_seq[ret_tag]] == c)) t = t - 1;
+        if (t >= CREDIT) fail("dispatch beyond the context credit", seq);
+        c_window[c] = c_window[c] + 1;
+        s_state[seq] = S_DISPATCHED;
+        s_disp_cycle[seq] = cycle;
+        bind_fifo[bind_tail%64] = seq;
+        bind_tail = bind_tail + 1;
+        n_dispatch = n_dispatch + 1;
+        offer_seq = -1;
+        if (s_job_end[seq]) c_ended[c] = 1;
+      end
     end
   endtask
 
@@ -1233,6 +1246,7 @@ module sb_bench (
     if (!rst_n) begin
       if (disp_ready) fail("disp_ready during reset", -1);
       if (kill_ack) fail("kill_ack during reset", -1);
+      kill_seen = 1'b0;
     end else begin
       // Occupancy outputs are compared with the window before this edge. The scoreboard frees a
       // slot one cycle ahead of its retire pulse.
@@ -1305,6 +1319,8 @@ module sb_bench (
           end
         end
       end
+      kill_seen = kill_valid;
+      kill_seen_ctx = kill_ctx;
 
     end
   end

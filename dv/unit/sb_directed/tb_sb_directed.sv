@@ -685,6 +685,48 @@ module tb_sb_directed;
     end
   endtask
 
+  // Four contexts fill the window behind held loads, and a fifth context's LOAD is offered with
+  // no slot free. Its kill is acknowledged without a slot: the offered LOAD is taken and dropped,
+  // and the held contexts still hold their 32 entries.
+  task automatic kill_full_window;
+    integer ctx;
+    integer n;
+    integer dropped;
+    begin
+      setup("kill_full_window");
+      u_bench.unit_hold[DMA] = 1;
+      for (ctx = 0; ctx < 4; ctx = ctx + 1) begin
+        u_bench.add_begin(ctx, 64, job);
+        for (n = 0; n < 10; n = n + 1) u_bench.add_op(ctx, `LMF_OP_LOAD, 0, 10, n, 0, 0, 0, a);
+        u_bench.add_op(ctx, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, a);
+      end
+      go;
+      repeat (60) @(posedge clk);
+      u_bench.add_begin(4, 64, job);
+      u_bench.add_op(4, `LMF_OP_LOAD, 0, 10, 0, 0, 0, 0, b);
+      u_bench.add_op(4, `LMF_OP_STORE, 0, 10, 0, 0, 0, 0, c);
+      u_bench.add_op(4, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, d);
+      repeat (20) @(posedge clk);
+      check(u_bench.u_dut.slot_valid == 32'hffff_ffff, "window not full");
+      check(u_bench.disp_valid && !u_bench.disp_ready, "offered LOAD not waiting for a slot");
+      dropped = u_bench.n_disp_dropped;
+      u_bench.kill_at[4] = u_bench.cycle + 1;
+      limit = 0;
+      while ((u_bench.c_kills[4] == 0) && (limit < 40)) begin
+        @(posedge clk);
+        limit = limit + 1;
+      end
+      check(u_bench.c_ack_cycle[4] >= 0, "kill not acknowledged with the window full");
+      check(u_bench.c_ack_cycle[4] - u_bench.c_kill_cycle[4] <= 8, "kill acknowledged late");
+      check(u_bench.n_disp_dropped == dropped + 1, "offered LOAD not dropped");
+      check(u_bench.s_state[b] == u_bench.S_DROPPED, "offered LOAD reached the window");
+      check(u_bench.u_dut.slot_valid == 32'hffff_ffff, "held contexts lost an entry");
+      u_bench.unit_hold[DMA] = 0;
+      finish_test;
+      check(u_bench.c_jobs_done[0] == 1 && u_bench.c_jobs_done[3] == 1, "held jobs did not end");
+    end
+  endtask
+
   // =====================================================================
   // PROTOCOL MODEL COUNTEREXAMPLES
   // =====================================================================
@@ -816,6 +858,7 @@ module tb_sb_directed;
     two_completions;
     dispatch_meets_retire;
     full_window;
+    kill_full_window;
     sb_cex_close_discard;
     sb_cex_free_after_commit;
     sb_cex_quota_waw;
