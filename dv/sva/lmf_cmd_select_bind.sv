@@ -7,6 +7,7 @@ bind lmf_cmd_select lmf_cmd_select_chk #(
     .grant           (grant),
     .in_pipe         (in_pipe),
     .in_fifo         (in_fifo),
+    .stale           (stale),
     .holding         (holding),
     .flight_count_reg(flight_count_reg),
     .kill_valid      (kill_valid),

@@ -8,6 +8,7 @@ module lmf_cmd_select_chk #(
     input logic [       15:0] grant,
     input logic [       15:0] in_pipe,
     input logic [       15:0] in_fifo,
+    input logic [       15:0] stale,
     input logic [       15:0] holding,
     input logic [COUNT_W-1:0] flight_count_reg,
     input logic               kill_valid,
@@ -18,12 +19,14 @@ module lmf_cmd_select_chk #(
 
   // ONE IN FLIGHT PER CONTEXT
   a_pick_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & (in_pipe | in_fifo)) == 16'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & (in_pipe | in_fifo | stale)) ==
+      16'd0)
   else $error("context picked with an operation in flight");
 
   a_pipe_or_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_pipe & in_fifo) == 16'd0)
-  else $error("context both in the pipeline and in the output buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) ((in_pipe & in_fifo) | (in_pipe & stale) |
+      (in_fifo & stale)) == 16'd0)
+  else $error("context in two places between pick and dispatch");
 
   a_pick_holding :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~holding) == 16'd0)
@@ -47,6 +50,8 @@ module lmf_cmd_select_chk #(
       in_pipe
   ) + $countones(
       in_fifo
+  ) + $countones(
+      stale
   )))
   else $error("in-flight count %0d", flight_count_reg);
 

@@ -49,13 +49,16 @@ module lmf_cmd_select #(
     input wire [             `LMF_CMD_GADGET_W-1:0] header_gadget,
 
     // pipeline exit and dispatch
-    input wire                  end_valid,
-    input wire [`LMF_CTX_W-1:0] end_ctx,
-    input wire                  end_push,
-    input wire                  end_start,
-    input wire                  end_fault,
-    input wire                  pop_valid,
-    input wire [`LMF_CTX_W-1:0] pop_ctx,
+    input  wire                  end_valid,
+    input  wire [`LMF_CTX_W-1:0] end_ctx,
+    input  wire                  end_push,
+    input  wire                  end_start,
+    input  wire                  end_fault,
+    input  wire                  head_valid,
+    input  wire                  pop_valid,
+    input  wire                  discard,
+    input  wire [`LMF_CTX_W-1:0] head_ctx,
+    output wire [ `LMF_CTXS-1:0] stale,
 
     // selected operation, one cycle after the pick
     output reg                                        p1_valid,
@@ -219,11 +222,14 @@ module lmf_cmd_select #(
           .push           (end_here && end_push),
           .leave          (end_here && !end_push),
           .fault          (end_here && end_fault),
-          .pop            (pop_valid && (pop_ctx == CTX_INDEX)),
+          .pop            (pop_valid && (head_ctx == CTX_INDEX)),
+          .offered        (head_valid && (head_ctx == CTX_INDEX)),
+          .discard        (discard && (head_ctx == CTX_INDEX)),
           .unblock        (unblock_valid && (unblock_ctx == CTX_INDEX)),
           .holding        (holding[ctx]),
           .in_pipe        (in_pipe[ctx]),
           .in_fifo        (in_fifo[ctx]),
+          .stale          (stale[ctx]),
           .blocked        (blocked[ctx])
       );
 
@@ -235,8 +241,8 @@ module lmf_cmd_select #(
       !in_fifo[kill_ctx];
 
   // OUTPUT BUFFER CREDIT
-  // Every operation from its pick to its dispatch or exit holds one place of the output buffer,
-  // so a push never finds it full.
+  // Every operation from its pick to its dispatch, exit or discard holds one place of the output
+  // buffer, so a push never finds it full.
   reg  [COUNT_W-1:0] flight_count_reg;
   reg  [COUNT_W-1:0] flight_count_next;
   wire               kill_drop;
@@ -248,7 +254,7 @@ module lmf_cmd_select #(
   always @* begin
     flight_count_next = flight_count_reg;
     if (picked) flight_count_next = flight_count_next + COUNT_ONE;
-    if (pop_valid) flight_count_next = flight_count_next - COUNT_ONE;
+    if (pop_valid || discard) flight_count_next = flight_count_next - COUNT_ONE;
     if (leave_any) flight_count_next = flight_count_next - COUNT_ONE;
     if (kill_drop) flight_count_next = flight_count_next - COUNT_ONE;
   end

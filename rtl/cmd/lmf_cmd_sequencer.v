@@ -43,11 +43,14 @@ module lmf_cmd_sequencer (
     input wire leave,   // operation left the pipeline without a micro-operation
     input wire fault,
     input wire pop,     // micro-operation dispatched
+    input wire offered, // micro-operation at the head of the output buffer
+    input wire discard, // killed micro-operation left the output buffer without an offer
     input wire unblock, // a new parameter block arrived
 
     output wire holding,
     output wire in_pipe,  // an operation is between selection and the output buffer
     output wire in_fifo,  // a micro-operation waits in the output buffer
+    output wire stale,    // a killed micro-operation waits in the output buffer
     output wire blocked
 );
 
@@ -69,6 +72,7 @@ module lmf_cmd_sequencer (
   reg [`LMF_CMD_GADGET_W-1:0] gadget_reg;
   reg in_pipe_reg;
   reg in_fifo_reg;
+  reg stale_reg;
   reg blocked_reg;
 
   reg [LOOPS-1:0] enable_reg;
@@ -159,6 +163,7 @@ module lmf_cmd_sequencer (
       line_reg    <= {LINE_W{1'b0}};
       in_pipe_reg <= 1'b0;
       in_fifo_reg <= 1'b0;
+      stale_reg   <= 1'b0;
       blocked_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
@@ -170,10 +175,18 @@ module lmf_cmd_sequencer (
       end else if (push || leave) begin
         in_pipe_reg <= 1'b0;
       end
+      // A killed micro-operation behind another context's is marked stale and is dropped
+      // unoffered at the head, so the kill does not wait for that context's dispatch. One already
+      // offered stays offered, and the scoreboard takes and drops it.
       if (push && !kill) begin
         in_fifo_reg <= 1'b1;
-      end else if (pop) begin
+      end else if (pop || (kill && !offered)) begin
         in_fifo_reg <= 1'b0;
+      end
+      if (kill && in_fifo_reg && !offered) begin
+        stale_reg <= 1'b1;
+      end else if (discard) begin
+        stale_reg <= 1'b0;
       end
       if (kill || unblock) begin
         blocked_reg <= 1'b0;
@@ -238,11 +251,12 @@ module lmf_cmd_sequencer (
 
   // SELECTION
   // A context with an operation anywhere between pick and dispatch is not picked. Its credit bit
-  // only says that it holds fewer than 8 window entries, so it is good for one dispatch.
+  // only says that it holds fewer than 8 window entries, so it is good for one dispatch. A stale
+  // entry also holds the pick, so the buffer never holds two entries of one context.
   wire needs_credit;
 
   assign needs_credit = (state_reg == `LMF_CMD_ST_RUN) || (state_reg == `LMF_CMD_ST_DIRECT);
-  assign request = (state_reg != `LMF_CMD_ST_IDLE) && !in_pipe_reg && !in_fifo_reg &&
+  assign request = (state_reg != `LMF_CMD_ST_IDLE) && !in_pipe_reg && !in_fifo_reg && !stale_reg &&
       !blocked_reg && !kill && (credit || !needs_credit);
 
   always @* begin
@@ -263,6 +277,7 @@ module lmf_cmd_sequencer (
   assign holding  = (state_reg != `LMF_CMD_ST_IDLE);
   assign in_pipe  = in_pipe_reg;
   assign in_fifo  = in_fifo_reg;
+  assign stale    = stale_reg;
   assign blocked  = blocked_reg;
 
 endmodule

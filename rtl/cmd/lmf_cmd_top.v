@@ -117,7 +117,11 @@ module lmf_cmd_top #(
   wire                                       end_push;
   wire                                       end_start;
   wire                                       end_fault;
+  wire                                       head_valid;
+  wire                                       head_stale;
   wire                                       pop;
+  wire                                       discard;
+  wire [                      `LMF_CTXS-1:0] stale;
 
   wire                                       p1_valid;
   wire [                     `LMF_CTX_W-1:0] p1_ctx;
@@ -169,8 +173,11 @@ module lmf_cmd_top #(
       .end_push       (end_push),
       .end_start      (end_start),
       .end_fault      (end_fault),
+      .head_valid     (head_valid),
       .pop_valid      (pop),
-      .pop_ctx        (`LMF_UOP_CTX(disp_uop)),
+      .discard        (discard),
+      .head_ctx       (`LMF_UOP_CTX(disp_uop)),
+      .stale          (stale),
       .p1_valid       (p1_valid),
       .p1_ctx         (p1_ctx),
       .p1_kind        (p1_kind),
@@ -326,12 +333,16 @@ module lmf_cmd_top #(
       .s_valid(end_push),
       .s_ready(push_ready),
       .s_data (push_uop),
-      .m_valid(disp_valid),
-      .m_ready(disp_ready),
+      .m_valid(head_valid),
+      .m_ready(disp_ready || discard),
       .m_data (disp_uop),
       .count  (buffer_count)
   );
 
+  // A stale head belongs to a killed context and leaves without an offer.
+  assign head_stale = stale[`LMF_UOP_CTX(disp_uop)];
+  assign disp_valid = head_valid && !head_stale;
+  assign discard = head_valid && head_stale;
   assign pop = disp_valid && disp_ready;
 
 endmodule

@@ -719,6 +719,16 @@ def main():
     script.command(job, reference, direct_desc(D_JOB_END), F_NONE)
     script.add("G")
 
+    # KILL BEHIND ANOTHER CONTEXT'S STALLED DISPATCH
+    script.add("M", "64", "64")
+    for ctx in (10, 11):
+        job = job_for(ctx, logn=10, primes=1, base_log=6, levels=3)
+        script.command(job, reference, proc_desc(D_EXT_PRODUCT, 7, [1, 3, 10], job.read_base,
+                                                 0x1000), F_NONE)
+        script.command(job, reference, direct_desc(D_JOB_END), F_NONE)
+    script.add("B", "a", "b")
+    script.add("G")
+
     # UPSETS IN THE SEQUENCE STORE AND THE PARAMETER SLOT
     script.add("M", "64", "64")
     entry40 = image[40] & 0x3FF

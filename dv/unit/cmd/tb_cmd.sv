@@ -120,6 +120,10 @@ module tb_cmd;
   integer ready_pct = 100;
   integer retire_pct = 100;
   reg free_run = 1'b0;  // dispatches are not checked (reset in mid-traffic)
+  reg window_full = 1'b0;  // the scoreboard takes only dispatches of the context under kill
+  reg kill_seen = 1'b0;  // kill_valid at the edge before, as the scoreboard registers it
+  reg [3:0] kill_seen_ctx = 4'd0;
+  integer dropped = 0;
   reg models_on = 1'b0;
   integer offer_next = 0;
   integer c_model;
@@ -191,8 +195,11 @@ module tb_cmd;
   integer got_ctx;
   integer member;
 
+  // A dispatch of the context under the registered kill is taken and dropped, with no window
+  // entry, as the scoreboard does.
   always @(negedge clk) begin
-    disp_ready = rst_n && models_on && (($urandom % 100) < ready_pct);
+    disp_ready = rst_n && models_on && ((!window_full && (($urandom % 100) < ready_pct)) ||
+        (disp_valid && kill_seen && (disp_uop[3:0] == kill_seen_ctx)));
     for (c_model = 0; c_model < CTXS; c_model = c_model + 1) begin
       sb_ctx_credit[c_model] = (window_count[c_model] < WINDOW_CREDIT);
     end
@@ -206,11 +213,14 @@ module tb_cmd;
         end
       end
     end
+    kill_seen <= rst_n && kill_valid;
+    kill_seen_ctx <= kill_ctx;
     if (rst_n && disp_valid && disp_ready) begin
       got_uop = disp_uop;
       got_ctx = disp_uop[3:0];
       if (!sb_ctx_credit[got_ctx]) fail("dispatch without window credit", got_ctx, got_uop, 0);
-      window_count[got_ctx] = window_count[got_ctx] + 1;
+      if (kill_seen && (kill_seen_ctx == got_ctx)) dropped = dropped + 1;
+      else window_count[got_ctx] = window_count[got_ctx] + 1;
       if (rate_count == 0) rate_first = cycle;
       rate_last  = cycle;
       rate_count = rate_count + 1;
@@ -319,6 +329,41 @@ module tb_cmd;
       end
     end
   end
+
+  // With the window full, contexts a and b each get a micro-operation into the output buffer.
+  // The one behind is killed and must be acknowledged at once, without a dispatch of the other.
+  task kill_behind(input integer ctx_a, input integer ctx_b);
+    integer start;
+    integer victim;
+    integer head;
+    integer head_taken;
+    begin
+      window_full = 1'b1;
+      models_on = 1'b1;
+      dead = 16'd0;
+      start = cycle;
+      while (!(dut.u_select.in_fifo[ctx_a] && dut.u_select.in_fifo[ctx_b]) &&
+             (cycle - start < 2000))
+      @(negedge clk);
+      head = disp_uop[3:0];
+      if (!disp_valid || ((head != ctx_a) && (head != ctx_b))) begin
+        fail("no micro-operation of either context at the head", head, disp_valid, 0);
+      end
+      victim = (head == ctx_a) ? ctx_b : ctx_a;
+      head_taken = exp_rd[head];
+      kill_skip[victim] = exp_wr[victim];
+      kill_is_host[victim] = 1'b1;
+      kill_pending[victim] = 1'b1;
+      start = cycle;
+      while (!dead[victim] && (cycle - start < 300)) @(negedge clk);
+      $display("kill behind context %0d acknowledged after %0d cycles", head, cycle - start);
+      if (!dead[victim] || (cycle - start > 12)) fail("kill waited for a dispatch", victim, 0, 0);
+      if (!disp_valid || (disp_uop[3:0] != head) || (exp_rd[head] != head_taken)) begin
+        fail("head micro-operation not held", head, 0, 0);
+      end
+      window_full = 1'b0;
+    end
+  endtask
 
   // =====================================================================
   // BUS TASKS
@@ -574,6 +619,9 @@ module tb_cmd;
       end else if (token == "Z") begin
         items = $fscanf(fd, "%h %h %h", a, b, c);
         reset_in_traffic(a, b[15:0], c);
+      end else if (token == "B") begin
+        items = $fscanf(fd, "%h %h", a, b);
+        kill_behind(a, b);
       end else if (token == "G") begin
         run_phase;
       end else if (token == "Q") begin
