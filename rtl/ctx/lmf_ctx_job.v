@@ -508,7 +508,9 @@ module lmf_ctx_job (
   assign flt_info  = flt_info_reg;
 
   // KILL
-  // The acknowledge is registered, so it is only shown for the context it was computed for.
+  // The acknowledge is registered, so it is only shown for the context it was computed for. A ring
+  // request of the context at the port is not waited for, because the ring slots can all be held by
+  // other contexts' bursts. It is served unchanged, and the fault record waits for it instead.
   reg  [CTX_W-1:0] kill_last_reg;
   reg              ack_reg;
   reg  [CTX_W-1:0] ack_ctx_reg;
@@ -516,8 +518,8 @@ module lmf_ctx_job (
   wire             kill_busy;
 
   assign done_ctx = kill_valid ? kill_ctx : kill_last_reg;
-  assign kill_busy = (ring_req_valid && (ring_req_ctx == kill_ctx)) ||
-      (adm_req_valid && (adm_req_ctx == kill_ctx)) || (psrc_valid_reg && (psrc_ctx_reg == kill_ctx)) ||
+  assign kill_busy = (adm_req_valid && (adm_req_ctx == kill_ctx)) ||
+      (psrc_valid_reg && (psrc_ctx_reg == kill_ctx)) ||
       (fsrc_valid && (fsrc_ctx == kill_ctx)) || (jrel_valid_reg && (rel_ctx_reg == kill_ctx));
 
   always @(posedge clk) begin
@@ -606,6 +608,7 @@ module lmf_ctx_job (
           .kdone_hit(kill_done && (done_ctx == CTX_INDEX)),
           .fault_wait(fault_wait[g]),
           .bursts(unit_bursts[g]),
+          .ring_held(ring_req_valid && (ring_req_ctx == CTX_INDEX)),
           .fetch_err_hit(fetch_err_valid && (fetch_err_ctx == CTX_INDEX)),
           .ring_head(ring_head[g*16+:16]),
           .ring_consumed(ring_consumed[g*16+:16]),

@@ -53,6 +53,7 @@ module lmf_ctx_state (
     input wire                    kdone_hit,
     input wire                    fault_wait,
     input wire                    bursts,
+    input wire                    ring_held,      // a ring request of the context not yet accepted
     input wire                    fetch_err_hit,
     input wire [            15:0] ring_head,
     input wire [            15:0] ring_consumed,
@@ -280,7 +281,8 @@ module lmf_ctx_state (
         end
       end
       S_SKIP: if (ev_hit && (ev_kind == EV_SKIP_END)) state_next = S_IDLE;
-      S_DEAD: if (kdone_reg && !bursts) state_next = S_FREC;
+      // A ring request still held at the port has no burst yet, so it is waited for as well.
+      S_DEAD: if (kdone_reg && !bursts && !ring_held) state_next = S_FREC;
       S_FREC: if (rec_rsp_hit) state_next = S_FAULTED;
       S_FAULTED: if (clear) state_next = S_IDLE;
       default: state_next = S_IDLE;
@@ -322,7 +324,7 @@ module lmf_ctx_state (
       drop_reg       <= 1'b0;
     end else begin
       state_reg <= state_next;
-      drop_reg  <= enter_dead;
+      drop_reg  <= enter_dead || kill_new;
 
       // job capture
       if (ev_hit && (ev_kind == EV_BEGIN) && (state_reg == S_IDLE)) begin
@@ -455,7 +457,10 @@ module lmf_ctx_state (
   // The enqueue is raised in S_CHECK only, where a new kill always wins. Its kill term is taken
   // straight from the kill input so that the dispatch event never reaches the admission queue.
   assign enq = state_enq && !(kill_hit && !killed_reg);
-  assign ack_ok = in_dead && !rel_dead_reg && !rel_sent_reg && !desc_busy;
+  // A kill that finds an earlier job's record due is acknowledged while the record waits for the
+  // ring, because the ring slots can all be held by other contexts' bursts.
+  assign ack_ok = (in_dead || ((state_reg == S_REC) && killed_reg)) && !rel_dead_reg &&
+      !rel_sent_reg && !desc_busy;
 
   assign fault_code = fault_code_reg;
   assign job_number = job_number_reg;

@@ -345,6 +345,7 @@ module tb_ctx;
   integer slot_err_beat[0:SLOTS-1];
   integer max_latency = 60;
   integer ready_pct = 70;
+  reg ring_hold = 1'b0;  // every ring slot held by another context's bursts
   integer desc_err_pct[0:CTXS-1];
   integer force_prm_err[0:CTXS-1];
   integer force_rec_err[0:CTXS-1];
@@ -361,7 +362,7 @@ module tb_ctx;
   endfunction
 
   always @(negedge clk) begin
-    ring_req_ready = rst_n && (free_slot(0) >= 0) && (($urandom % 100) < ready_pct);
+    ring_req_ready = rst_n && !ring_hold && (free_slot(0) >= 0) && (($urandom % 100) < ready_pct);
   end
 
   task automatic check_record(input integer c, input [47:0] addr, input [511:0] data);
@@ -425,6 +426,9 @@ module tb_ctx;
       slot_sent[s_take] = 0;
       slot_time[s_take] = cycle + 2 + ($urandom % max_latency);
       slot_err_beat[s_take] = -1;
+      if (ring_req_write && (ring_req_wdata[1:0] == ST_FAULT) && (outstanding[ring_req_ctx] != 0))
+        fail2("fault record before the context's bursts drained", ring_req_ctx,
+              outstanding[ring_req_ctx], 0);
       outstanding[ring_req_ctx] = outstanding[ring_req_ctx] + 1;
       if ((ring_req_kind == KIND_DESC) && (($urandom % 100) < desc_err_pct[ring_req_ctx]))
         slot_err_beat[s_take] = $urandom % ring_req_beats;
@@ -1106,6 +1110,41 @@ module tb_ctx;
     hold_jend[1] = 0;
     wait_records(1, 5000);
     clear_fault(1);
+
+    // KILL WITH A RING REQUEST HELD AT THE PORT
+    // Context 3 runs a job, and a descriptor fetch of its next job waits at the ring port while
+    // the DMA model takes nothing. The abort is acknowledged without that request being taken.
+    // The request is then served unchanged, and the fault record waits for its data.
+    hold_jend[3] = 1;
+    n = end_sent[3];
+    submit_job(3, 4, 12'd10, FAULTS_LATE, 12, 1);
+    wait_end_sent(3, n + 1, 5000);
+    expect_record(3, ST_FAULT, F_ABORT, {8'd3, 24'd0} | (jobs[3] - 1), 6, tail[3], 12'd10, CYC_KILL, 1);
+    ring_hold = 1'b1;
+    repeat (100) @(negedge clk);
+    submit_job(3, 2, 12'd10, NOT_ADMITTED, 12, 1);
+    n = 0;
+    while (!(ring_req_valid && (ring_req_ctx == 3)) && (n < 500)) begin
+      @(negedge clk);
+      n = n + 1;
+    end
+    if (!(ring_req_valid && (ring_req_ctx == 3))) fail2("no ring request of context 3 held", 3, n, 0);
+    rec_before = er_rd[3];
+    n = kills;
+    ctx_write(3, R_ABORT, 1);
+    n0 = cycle;
+    while (((kills == n) || killing[3]) && (cycle - n0 < 400)) @(negedge clk);
+    $display("kill with a ring request held done after %0d cycles", cycle - n0);
+    if (killing[3] || (kills == n)) fail2("kill waited for the ring port", 3, cycle - n0, 0);
+    repeat (200) @(negedge clk);
+    if (!(ring_req_valid && (ring_req_ctx == 3) && (ring_req_kind == KIND_DESC)))
+      fail2("held ring request changed", 3, ring_req_kind, KIND_DESC);
+    if (er_rd[3] != rec_before) fail2("record before the held request", 3, er_rd[3], rec_before);
+    expect_state(3, 3'd5);
+    ring_hold = 1'b0;
+    hold_jend[3] = 0;
+    wait_records(3, 5000);
+    clear_fault(3);
 
     // FAULT WAITING AT JOB_END
     // A watchdog fault of context 2 waits while the kill of context 1 is held. The JOB_END of the
