@@ -134,7 +134,8 @@ Faults and containment
 
 The reliability unit sequences a context kill. The context stops fetching, the expander and
 scoreboard drop its queued work, and every unit stops the context's operation at its next row and
-acknowledges. The DMA and the streamer complete the context's operations as aborted once only bursts
+acknowledges. No acknowledge of the context manager, the expander or the scoreboard waits for a ring
+slot, a window slot or another context's dispatch. The DMA and the streamer complete the context's operations as aborted once only bursts
 on the bus are left, mark those bursts discard and acknowledge without waiting for them. The memory
 manager then returns the context's pages a block of 8 per cycle. A kill therefore never waits for
 memory, and the kills of several contexts follow one another, each within a few hundred cycles.
@@ -2429,8 +2430,8 @@ groups are prefixed with ``mau``, ``ntt``, ``perm``, ``scale``, ``dma`` and ``ke
 All outputs except ``disp_ready`` and ``kill_ack`` come from registers or from registered state
 through a slot multiplexer (``iss_uop``, ``iss_tag``). ``disp_ready`` depends on ``bind_ready`` and
 on the context field of ``disp_uop``. The memory manager drives ``bind_ready`` and the binding
-result from registers. ``kill_ack`` depends on ``kill_valid``, ``kill_ctx``, ``disp_valid`` and the
-context field of ``disp_uop``.
+result from registers. ``disp_ready`` also depends on the registered kill, because a dispatch of the
+context under kill is taken at once. ``kill_ack`` depends on ``kill_valid`` and ``kill_ctx``.
 
 Window
 ~~~~~~
@@ -2706,12 +2707,17 @@ While ``kill_valid`` names a context, the scoreboard:
 - lets an entry with an open reservation request take its answer, then drops it;
 - leaves entries in the offer and run phases to their units, which complete them ``ST_ABORTED``;
 - issues nothing of the context and takes no reservation for it;
-- still accepts dispatches of the context and drops them after their binding.
+- takes every dispatch of the context from the cycle after the kill starts and drops it, with no
+  slot, no binding, no retire pulse and no change to the context's entry count.
+
+A dispatch of the context taken in the first cycle of the kill enters the window and is dropped
+after its binding, like the other entries in the bind phase.
 
 ``kill_ack`` is high while ``kill_valid`` names the context, the context holds no entry, its last
-retire pulse has been sent, no fault report of it is waiting, and no dispatch of it is offered in
-the cycle. ``kill_valid`` is registered first, so the acknowledge comes one cycle after the kill at
-the earliest. The context's blocked flag is cleared with the acknowledge.
+retire pulse has been sent and no fault report of it is waiting. It never waits for a free slot,
+so a window full of other contexts' work does not hold it. ``kill_valid`` is registered first, so
+the acknowledge comes one cycle after the kill at the earliest. The context's blocked flag is
+cleared with the acknowledge.
 
 Events in one cycle
 ~~~~~~~~~~~~~~~~~~~
@@ -2735,7 +2741,10 @@ Events in one cycle
    * - dispatch of an entry that reads or writes a handle whose older writer leaves in that cycle
      - no dependence on the leaving entry. Its retire pulse precedes the new binding
    * - dispatch and retire of entries of a context being killed
-     - the dispatch is taken and dropped later, and ``kill_ack`` is low in that cycle
+     - the dispatch is taken and dropped without a slot, and ``kill_ack`` is low in that cycle
+       because of the retire pulse
+   * - dispatch of a context being killed with no free slot
+     - taken and dropped, and ``kill_ack`` does not wait for a slot
    * - retire of a context and its writer's reservation request
      - the writer counts the retire and asks again after a no-fit answer
    * - no-fit answer and the kill of the writer's context
@@ -2926,6 +2935,9 @@ dispatch is taken in the first cycle after reset.
        x leaves the window, at least once
    * - ``full_window``
      - four contexts at their credit fill the window, and a fifth context with credit waits
+   * - ``kill_full_window``
+     - as ``full_window``, then the fifth context is killed with its LOAD offered. The kill is
+       acknowledged within 8 cycles, the LOAD is dropped, and the 32 held entries stay
    * - ``sb_cex_close_discard``, ``sb_cex_free_after_commit``, ``sb_cex_quota_waw``,
        ``sb_cex_quota_release``
      - the protocol model's counterexamples, described in its section above
@@ -2943,11 +2955,11 @@ of the Verilator length.
      - Verilator 5.052 (checkers on)
      - Icarus 13
    * - ``sb``
-     - pass, 1,626 issues, 29 reissues, 21 kills, 710 no-fit answers, 1 ``ST_TWIDDLE``
+     - pass, 1,751 issues, 34 reissues, 10 kills, 733 no-fit answers, 1 ``ST_TWIDDLE``
      - pass, 632 issues, 12 reissues, 4 kills, 273 no-fit answers, 2 ``ST_TWIDDLE``
    * - ``sb_directed``
-     - pass, 28 cases
-     - pass, 28 cases
+     - pass, 29 cases
+     - pass, 29 cases
 
 We also applied single-line faults to a copy of the RTL and ran them under Icarus. Each of these was
 caught: a missing write-after-write or source-2 compare, a missing FENCE dependence, FREE not

@@ -1894,8 +1894,12 @@ will be. The context then takes and drops its descriptors until the kill that fo
 parameter block arrives.
 
 A kill drops the context's command and every operation of it between pick and output buffer at once.
-A micro-operation of the context already in the output buffer is still dispatched, and the scoreboard
-drops it as part of the same kill. The expander acknowledges once it holds nothing of the context.
+A micro-operation of the context that is offered to the scoreboard when the kill starts stays offered,
+and the scoreboard takes and drops it. One that waits in the output buffer behind another context's
+micro-operation is marked dropped and leaves the buffer without an offer when it reaches the head.
+The expander acknowledges once it holds nothing of the context but such dropped entries, so it never
+waits for another context's dispatch. The context is picked again only after its dropped entry has
+left the buffer.
 
 Shipped microcode
 ~~~~~~~~~~~~~~~~~

@@ -838,8 +838,34 @@ sequenced by the reliability unit. It holds ``kill_valid`` and ``kill_ctx`` unti
 ``kill_valid`` is low two cycles after the first cycle in which every ``kill_ack`` is high, and
 ``kill_done`` is asserted in the first cycle in which it is low. Kills are started one at a time in the order the
 faults arrived, so a faulted context waits behind at most 15 other kills, none of which waits for
-memory. The context manager writes the fault record after ``kill_done`` and once the context's bit of
-``ctx_bursts`` is low.
+memory. The context manager writes the fault record after ``kill_done``, once the context's bit of
+``ctx_bursts`` is low and no ring request of the context waits at the ring port.
+
+No unit's acknowledge may wait for another context's progress or bursts. The context manager, the
+expander and the scoreboard acknowledge on these conditions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - ``kill_ack`` high when
+     - not waited for
+   * - ``lmf_ctx_top``
+     - the context is dead, or is writing the record of an earlier job, no release or admission
+       request of it is open with the memory manager, and no descriptor or parameter fetch of it is
+       waiting to enter the ring port (both are dropped at the kill). The acknowledge is registered
+     - a ring request of the context already at the ring port, which is served unchanged, and the
+       earlier job's record
+   * - ``lmf_cmd_top``
+     - the context's sequencer is idle, none of its operations is between pick and output buffer, and
+       none of its micro-operations is offered on the dispatch port
+     - a micro-operation of the context behind another context's in the output buffer, which is
+       dropped unoffered
+   * - ``lmf_sb_top``
+     - the context holds no window entry, its last retire pulse has been sent and no fault report of
+       it is waiting
+     - a free window slot. A dispatch of the context is taken and dropped from the cycle after the
+       kill starts
 
 The memory manager sweeps a killed context one handle per step of its control pipeline, 256 steps in
 all. A job release sweep that is already running finishes first, so a kill waits behind at most one

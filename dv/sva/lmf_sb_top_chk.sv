@@ -153,6 +153,14 @@ module lmf_sb_top_chk (
   a_jend_with_retire :
   assert property (@(posedge clk) disable iff (!rst_n) jend_valid |-> ret_valid && ret_commit)
   else $error("jend_valid without a committing retire");
+  // A dispatch of the context under the registered kill never waits for a slot.
+  a_killed_dispatch_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_valid && $past(
+      rst_n && kill_valid
+  ) && (disp_uop[3:0] == $past(
+      kill_ctx
+  )) |-> disp_ready)
+  else $error("dispatch of the context under kill held");
   a_ack_in_kill :
   assert property (@(posedge clk) disable iff (!rst_n) kill_ack |-> kill_valid)
   else $error("kill_ack without kill_valid");
@@ -179,6 +187,17 @@ module lmf_sb_top_chk (
       a_within_credit :
       assert property (@(posedge clk) disable iff (!rst_n) $countones(members) <= CREDIT)
       else $error("context %0d holds more than its credit", c);
+      // entries of the context one edge earlier
+      logic [5:0] count_last;
+      always_ff @(posedge clk) count_last <= 6'($countones(members));
+      a_killed_dispatch_dropped :
+      assert property (@(posedge clk) disable iff (!rst_n) disp_valid && disp_ready &&
+          (disp_uop[3:0] == c) && $past(
+          rst_n && kill_valid && (kill_ctx == c)
+      ) |=> 6'($countones(
+          members
+      )) <= count_last)
+      else $error("dispatch of context %0d under kill entered the window", c);
       a_ack_empty :
       assert property (@(posedge clk) disable iff (!rst_n) kill_ack && (kill_ctx == c) |->
           members == '0)
