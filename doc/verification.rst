@@ -800,6 +800,21 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        Both fault with ``LMF_FAULT_TWIDDLE``, both error log entries name source 7,
        ``FAULT_COUNT[7]`` reads 1 and every other counter 0. Both then run correctly.
      - Verilator
+   * - ``top_count_data_slverr``, ``top_count_key_slverr``
+     - 16, 256
+     - one context at N = 1,024 with a LOAD (or a KEY_LOAD) of one limb and a STORE of it. Memory
+       answers the second and fourth of the limb's four 1 KB bursts with SLVERR. The job gets one
+       ``DATA_BUS`` (or ``KEY_BUS``) record after its bursts drain, the error log holds one entry
+       naming source 6 (or 7), ``FAULT_COUNT[6]`` (or ``[7]``) reads 2 and every other counter 0.
+       The same job then runs without errors and the counts stay.
+     - Verilator
+   * - ``top_count_held_abort``
+     - 16, 256
+     - the second burst of a one-limb LOAD is held by memory for 3,000 cycles and answered SLVERR,
+       and the context is aborted while it is held. One ABORT record after the drain, no second
+       record, the abort as the first log entry, ``FAULT_COUNT[6]`` reads 1 and every other counter
+       0. Whether the dead burst's error adds a log entry is not checked.
+     - Verilator
    * - ``top_contain_poison_refill``
      - 16, 256
      - context 0 faults on a poisoned word stored by its LOAD (``LMF_FAULT_UNCORR``); context 1 then
@@ -873,6 +888,21 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
        operations per context less a run of 3 is held to 252 max(8, n) cycles, with max(8, n) cycles
        allowed on top, from the release to the last record's address. The sequence loops NOPs for
        n = 1, 2, 8 and 12, and FREEs of unmapped handles for n = 8.
+     - Verilator
+   * - ``top_dispatch_mix_16``
+     - 16, 2,048
+     - as ``top_dispatch_rate`` for 8 contexts, with a sequence whose pass of 128 micro-operations
+       holds an ADD over a mapped destination, a FREE of a mapped handle, a MONO, 31 FREEs of
+       unmapped handles and NOPs, held to 8 cycles per micro-operation of each context. The
+       arithmetic and permutation units are asked for half a row per cycle. A run of two passes is
+       stored and compared first.
+     - Verilator
+   * - ``top_dispatch_mix``
+     - 256, 2,048
+     - the same at 256 lanes, where a limb is 4 rows, with a pass of 16: two ADDs (one over a mapped
+       destination), a NEG, three MONOs, five FREEs of mapped handles and five NOPs. The arithmetic
+       and permutation units are asked for three quarters of a row per cycle, and the memory
+       manager for 2.75 steps per cycle at the binding rates of the expansion section. Not run yet.
      - Verilator
    * - ``top_target_ntt``
      - 256, 2,048

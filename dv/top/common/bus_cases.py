@@ -128,3 +128,143 @@ def twiddle_slverr_case(outdir, seed):
     bench.read(b.ERRLOG_STATUS, 0, 0x3F)
     bench.save()
 
+
+
+# ERROR COUNTS PER BURST
+# One limb of N = 1,024 at 16 lanes is four 1 KB bursts. The second and fourth are answered
+# SLVERR, so the one failing LOAD or KEY_LOAD faults its context once and its master's counter
+# counts two.
+SOURCE_DATA_DMA = 6
+COUNT_FAULT = {"data": "DATA_BUS", "key": "KEY_BUS"}
+COUNT_SOURCE = {"data": SOURCE_DATA_DMA, "key": SOURCE_STREAMER}
+BURST_BYTES = 1024
+
+
+def count_slverr_case(outdir, master, seed):
+    lanes, pages, degree, logn = 16, 256, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    bench.start()
+    bench.line("latency data 20 24")
+    bench.line("latency key 20 24")
+
+    q = m.ntt_primes(31, degree)[0]
+    params = cmd.ParamSet(logn, [bench.prime(q, m.primitive_root_2n(q, degree), degree)])
+    source = bench.put_limbs(bench.random_limbs(1, degree, q), key=master == "key")
+    output = bench.buffer(limb, output=True)
+    ctx = bench.context(0)
+    code = cmd.FAULT[COUNT_FAULT[master]]
+    counter = COUNT_SOURCE[master]
+
+    def job(number, expect=None):
+        ctx.begin(number, params)
+        if master == "data":
+            ctx.add(cmd.load(0, source, logn))
+        else:
+            ctx.add(cmd.uop("KEY_LOAD", dst=0, logn=logn, addr=source))
+        ctx.add(cmd.store(0, output, logn))
+        return ctx.end(expect_code=expect)
+
+    # TWO BURSTS ANSWERED SLVERR
+    for slot, burst in enumerate((1, 3)):
+        first = source + burst * BURST_BYTES
+        rw = " 2" if master == "data" else ""
+        bench.line(f"error {master} {slot} {first:x} {first + BURST_BYTES - 1:x} 2{rw}")
+    record = ctx.record_address()
+    bench.line(f"drain {record:x} {record + b.BEAT_BYTES:x}")
+    bench.line(f"drain_range {source:x} {source + limb:x}")
+    bench.line(f"drain_range {output:x} {output + limb:x}")
+    failed = job(0x600, code)
+    ctx.doorbell()
+    ctx.wait_record(ctx.fault_record(code, failed), timeout=40000)
+    bench.line("drain_check")
+    bench.line(f"noerror {master}")
+
+    # ONE FAULT, TWO COUNTS
+    bench.read(ctx.reg("CTX_STATUS"), b.STATE["FAULTED"] | code << 8, 0x1FFF07)
+    bench.read(b.ERRLOG_STATUS, 1, 0x8000003F)
+    bench.read(b.ERRLOG_ENTRY, 1 << 31 | code << 16 | ctx.index << 8 | counter, 0xC0FF0F0F)
+    for index in range(SOURCES):
+        bench.read(b.FAULT_COUNT + 4 * index, 2 if index == counter else 0)
+    bench.write(b.ERRLOG_POP, 1)
+    ctx.clear_fault()
+
+    # SAME JOB WITHOUT ERRORS
+    # The counters keep their counts across the clear, and the job's result is stored.
+    done = job(0x601)
+    ctx.doorbell()
+    ctx.wait_record(done.record, timeout=40000)
+    bench.compare([(output, limb)])
+    bench.read(b.ERRLOG_STATUS, 0, 0x8000003F)
+    for index in range(SOURCES):
+        bench.read(b.FAULT_COUNT + 4 * index, 2 if index == counter else 0)
+    bench.save()
+    print(f"{master}: bursts 2 and 4 of {limb // BURST_BYTES} answered SLVERR, "
+          f"FAULT_COUNT[{counter}] = 2 expected")
+
+
+# ERROR ON A HELD READ OF AN ABORTED LOAD
+# Memory holds the second burst of a one-limb LOAD and answers it SLVERR after the abort. The
+# burst is counted once on the data DMA, and the context gets its ABORT record only.
+HELD_CYCLES = 3000
+
+
+def count_held_abort_case(outdir, seed):
+    lanes, pages, degree, logn = 16, 256, 1024, 10
+    limb = 4 * degree
+    bench = b.Bench(outdir, lanes, pages, seed=seed)
+    bench.start()
+    bench.line("latency data 20 24")
+
+    q = m.ntt_primes(31, degree)[0]
+    params = cmd.ParamSet(logn, [bench.prime(q, m.primitive_root_2n(q, degree), degree)])
+    source = bench.put_limbs(bench.random_limbs(1, degree, q))
+    output = bench.buffer(limb, output=True)
+    ctx = bench.context(0)
+    code = cmd.FAULT["ABORT"]
+
+    def job(number, expect=None):
+        ctx.begin(number, params)
+        ctx.add(cmd.load(0, source, logn))
+        ctx.add(cmd.store(0, output, logn))
+        return ctx.end(expect_code=expect)
+
+    # ABORT WHILE THE BURST IS HELD
+    held = source + BURST_BYTES
+    bench.line(f"hold 0 {held:x} {held + BURST_BYTES - 1:x} {HELD_CYCLES}")
+    bench.line(f"error data 0 {held:x} {held + BURST_BYTES - 1:x} 2 2")
+    bench.line(f"watch read {held:x} {held + BURST_BYTES:x}")
+    record = ctx.record_address()
+    bench.line(f"drain {record:x} {record + b.BEAT_BYTES:x}")
+    bench.line(f"drain_range {source:x} {source + limb:x}")
+    bench.line(f"drain_range {output:x} {output + limb:x}")
+    aborted = job(0x610, code)
+    ctx.doorbell()
+    bench.line("mark 0 watch 20000")
+    bench.wait(50)
+    bench.line("drain_open 1")
+    bench.write(ctx.reg("ABORT"), 1)
+    ctx.wait_record(ctx.fault_record(code, aborted), timeout=4 * HELD_CYCLES)
+    bench.line("drain_check")
+    bench.line("noerror data")
+    bench.line(f"hold 0 {held:x} {held + BURST_BYTES - 1:x} -1")
+
+    # ONE RECORD, ONE COUNT
+    # The abort is the first log entry. Whether the dead burst's error adds an entry of its own
+    # is left open, so the log is read no further.
+    bench.wait(500)
+    bench.read(ctx.reg("CTX_STATUS"), b.STATE["FAULTED"] | code << 8, 0x1FFF07)
+    bench.read(ctx.reg("CPL_INDEX"), ctx.phase << 16 | ctx.cpl_slot, 0x1FFFF)
+    bench.read(b.ERRLOG_ENTRY, 1 << 31 | code << 16 | ctx.index << 8, 0xC0FF0F0F)
+    for index in range(SOURCES):
+        bench.read(b.FAULT_COUNT + 4 * index, 1 if index == SOURCE_DATA_DMA else 0)
+    ctx.clear_fault()
+
+    # NEXT JOB
+    done = job(0x611)
+    ctx.doorbell()
+    ctx.wait_record(done.record, timeout=40000)
+    bench.compare([(output, limb)])
+    bench.read(b.FAULT_COUNT + 4 * SOURCE_DATA_DMA, 1)
+    bench.save()
+    print(f"held burst answered SLVERR after {HELD_CYCLES} cycles, aborted before it")
