@@ -32,6 +32,7 @@ if [ -f "$testdir/test.f" ]; then
   sva=()
   [ -f "$testdir/sva.f" ] && sva=(-f "$testdir/sva.f")
   params=()
+  defines=()
   groups=()
   image=$out/obj
   cflags=(-CFLAGS -O0)
@@ -44,6 +45,10 @@ else
   sva=(-f dv/top/common/sva.f)
   extra=$(printf '%s\n' "${args[@]}" | sed -n 's/^+mau_extra_stages=//p')
   params=(LANES=${lanes:=16} PAGES=${pages:=256} MAU_EXTRA_STAGES=${extra:=0})
+  # Only the 16-lane, 2,048-page harness carries the upset injector. Other sizes leave its module
+  # out, because Verilator 5.052 fails at 256 lanes on its hierarchical references when nothing
+  # instantiates it.
+  [ "$lanes" = 16 ] && [ "$pages" = 2048 ] || defines=(-DLMF_TOP_NO_CAMPAIGN)
   # A 256-lane model is split into 16 compiler units to hold down the compiler's memory.
   groups=(--output-groups $((lanes / 16)))
   image=$buildroot/$sim/lmf_top_${lanes}x$pages
@@ -86,8 +91,8 @@ build() {
     verilator)
       verilator --cc --exe --main --timing --assert -O2 "${cflags[@]}" \
         --verilate-jobs "${BUILD_JOBS:-1}" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -DLMF_SVA \
-        --top-module $top "${params[@]/#/-G}" -Mdir "$image" "${groups[@]}" "${coverage[@]}" \
-        "${files[@]}" "${sva[@]}" \
+        --top-module $top "${params[@]/#/-G}" "${defines[@]}" -Mdir "$image" "${groups[@]}" \
+        "${coverage[@]}" "${files[@]}" "${sva[@]}" \
         || return 1
       if [ -d "$runtime" ]; then
         cp "$runtime"/verilated* "$image"/ && touch "$image"/verilated*.o || return 1
@@ -100,7 +105,7 @@ build() {
       fi
       ;;
     icarus)
-      iverilog -g2012 -o "$image/sim.vvp" -s $top "${params[@]/#/-P$top.}" "${files[@]}"
+      iverilog -g2012 -o "$image/sim.vvp" -s $top "${params[@]/#/-P$top.}" "${defines[@]}" "${files[@]}"
       ;;
   esac
 }

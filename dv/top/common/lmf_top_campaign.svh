@@ -1,6 +1,7 @@
   // UPSET CAMPAIGN
   // The injector is built only into the 16-lane, 2,048-page harness, so the other builds carry none
-  // of its sites. It stays idle until campaign_start.
+  // of its sites. It stays idle until campaign_start. The runner defines LMF_TOP_NO_CAMPAIGN for
+  // every other size, which leaves out the injector module as well.
   bit          campaign_run = 0;
   bit          campaign_report = 0;
   logic [15:0] campaign_faulted = '0;
@@ -10,6 +11,7 @@
   wire         campaign_finished;
   wire         campaign_present;
 
+`ifndef LMF_TOP_NO_CAMPAIGN
   if (LANES == 16 && PAGES == 2048) begin : g_campaign
     lmf_top_upset #(
         .LANES(LANES)
@@ -26,6 +28,9 @@
     );
     assign campaign_present = 1'b1;
   end else begin : g_no_campaign
+`else
+  if (1) begin : g_no_campaign
+`endif
     assign campaign_injected = '0;
     assign campaign_failures = '0;
     assign campaign_finished = 1'b0;

@@ -1,4 +1,10 @@
 // Single-bit upsets on scratchpad read data and arithmetic lanes of lmf_top, classed by outcome.
+// Harness builds without the campaign define LMF_TOP_NO_CAMPAIGN to leave this module out. The
+// hierarchical references of a module that nothing instantiates keep pointing, in Verilator
+// 5.052, at the generate blocks of the template modules. At 256 lanes the permutation unit uses
+// lmf_modsub with its default parameters, the template loses g_middle, and the build fails on
+// its freed variables.
+`ifndef LMF_TOP_NO_CAMPAIGN
 `include "lmf_defs.vh"
 `include "lmf_perm_defs.vh"
 
@@ -998,3 +1004,5 @@ module lmf_top_upset #(
   end
 
 endmodule
+
+`endif
