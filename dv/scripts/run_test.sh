@@ -45,14 +45,17 @@ else
   sva=(-f dv/top/common/sva.f)
   extra=$(printf '%s\n' "${args[@]}" | sed -n 's/^+mau_extra_stages=//p')
   params=(LANES=${lanes:=16} PAGES=${pages:=256} MAU_EXTRA_STAGES=${extra:=0})
-  # Only the 16-lane, 2,048-page harness carries the upset injector. Other sizes leave its module
-  # out, because Verilator 5.052 fails at 256 lanes on its hierarchical references when nothing
-  # instantiates it.
-  [ "$lanes" = 16 ] && [ "$pages" = 2048 ] || defines=(-DLMF_TOP_NO_CAMPAIGN)
+  # The upset injector is built only for the campaign tests (those with +upsets), into a harness
+  # build of their own. Its forces on every scratchpad slice and lane select slow every other run
+  # by about 40 %, and at 256 lanes Verilator 5.052 fails on its hierarchical references when
+  # nothing instantiates it.
+  campaign=$(printf '%s\n' "${args[@]}" | sed -n 's/^+upsets=//p')
+  [ -n "$campaign" ] || defines=(-DLMF_TOP_NO_CAMPAIGN)
   # A 256-lane model is split into 16 compiler units to hold down the compiler's memory.
   groups=(--output-groups $((lanes / 16)))
   image=$buildroot/$sim/lmf_top_${lanes}x$pages
   [ "$extra" = 0 ] || image+=_mau$extra
+  [ -z "$campaign" ] || image+=_campaign
   args+=(+test="$name")
   cflags=()
   makeflags=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)

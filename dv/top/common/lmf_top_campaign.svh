@@ -1,7 +1,7 @@
   // UPSET CAMPAIGN
-  // The injector is built only into the 16-lane, 2,048-page harness, so the other builds carry none
-  // of its sites. It stays idle until campaign_start. The runner defines LMF_TOP_NO_CAMPAIGN for
-  // every other size, which leaves out the injector module as well.
+  // The injector is built only into the campaign tests' own 16-lane, 2,048-page harness, so the
+  // other builds carry none of its sites. It stays idle until campaign_start. The runner defines
+  // LMF_TOP_NO_CAMPAIGN for every other build, which leaves out the injector module as well.
   bit          campaign_run = 0;
   bit          campaign_report = 0;
   logic [15:0] campaign_faulted = '0;
