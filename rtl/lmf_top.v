@@ -326,6 +326,8 @@ module lmf_top #(
   wire [          `LMF_CTXS-1:0] dma_ctx_bursts;
   wire [          `LMF_CTXS-1:0] key_ctx_bursts;
   wire                           twid_bus_err;
+  wire [                    1:0] dma_bus_err;
+  wire                           key_bus_err;
 
   wire                           ctx_flt_valid;
   wire [         `LMF_CTX_W-1:0] ctx_flt_ctx;
@@ -772,6 +774,7 @@ module lmf_top #(
       .kill_ctx          (kill_ctx),
       .kill_ack          (kill_ack_units[`LMF_REL_KU_DMA]),
       .ctx_bursts        (dma_ctx_bursts),
+      .bus_err           (dma_bus_err),
       .dma_idle          (dma_idle)
   );
 
@@ -853,6 +856,7 @@ module lmf_top #(
       .kill_ack         (kill_ack_units[`LMF_REL_KU_KEY]),
       .ctx_bursts       (key_ctx_bursts),
       .twid_bus_err     (twid_bus_err),
+      .bus_err          (key_bus_err),
       .key_idle         (key_idle)
   );
 
@@ -1124,6 +1128,8 @@ module lmf_top #(
       .scrub_err_valid(scrub_err_valid),
       .scrub_err_page(scrub_err_page),
       .twid_bus_err(twid_bus_err),
+      .dma_bus_err(dma_bus_err),
+      .key_bus_err(key_bus_err),
       .kill_valid(kill_valid),
       .kill_ctx(kill_ctx),
       .kill_code(kill_code),

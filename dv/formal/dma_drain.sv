@@ -75,6 +75,7 @@ module lmf_dma_drain_formal #(
       .set_residue   (set_residue),
       .op_stop       (op_stop),
       .op_killed     (),
+      .op_ctx        (),
       .cpl_valid     (cpl_valid),
       .cpl_tag       (cpl_tag),
       .cpl_status    (cpl_status),
@@ -95,7 +96,9 @@ module lmf_dma_drain_formal #(
   // Each operation's context, the chunks it has started and not finished, and those of them that
   // hold a burst on the bus. The planner takes operations in order and starts chunks of the one it
   // holds until it marks it issued, and never of a stopped one. A chunk takes the bus at most once
-  // and finishes no earlier than its bus end, in the same cycle when its operation is stopped.
+  // and finishes no earlier than its bus end, in the same cycle when its operation is stopped. When
+  // a killed entry is freed, its bursts on the bus pass to the ID table, which reports none of their
+  // ends here, so the shadow drops them.
   reg [OPS-1:0] live;
   reg [OPS-1:0] taken;
   reg [OPS-1:0] planned;
@@ -161,7 +164,11 @@ module lmf_dma_drain_formal #(
         if (plan_valid && plan_ready && (plan_op == op)) taken[op] <= 1'b1;
         if (issued_valid && (issued_op == op)) planned[op] <= 1'b1;
         if (u_ops.finish_any && (u_ops.finish_op == op)) reported[op] <= 1'b1;
-        if (u_ops.release_entry[op]) live[op] <= 1'b0;
+        if (u_ops.release_entry[op]) begin
+          live[op] <= 1'b0;
+          open[op] <= {COUNT_W{1'b0}};
+          bus[op]  <= {COUNT_W{1'b0}};
+        end
       end
       if (accept) begin
         live[accepted_op]     <= 1'b1;
@@ -178,10 +185,10 @@ module lmf_dma_drain_formal #(
   // PROPERTIES
   // An operation completes once, when it is planned and none of its chunks is open, or, once
   // killed, when only chunks on the bus are left and the planner has ended it or never taken it.
-  // Its entry is freed only when it has completed and every chunk has finished. The table
-  // acknowledges a kill only when every operation of the context has completed, an operation of
-  // a killed context completes as aborted, and ctx_bursts shows every context with an operation
-  // not completed or a burst on the bus.
+  // Its entry is freed only when it has completed and the planner has ended it, and then with
+  // every chunk finished or, once killed, with only chunks on the bus left. The table acknowledges a
+  // kill only when every operation of the context has completed, an operation of a killed context
+  // completes as aborted, and ctx_bursts shows every context with an operation not completed.
   reg [OPS-1:0] killed;
 
   always @(posedge clk) begin
@@ -211,7 +218,7 @@ module lmf_dma_drain_formal #(
           if (planned[op]) assert (taken[op]);
           if (reported[op]) assert (killed[op]);
           if (reported[op]) assert (open[op] == bus[op]);
-          if (!reported[op] || (bus[op] != {COUNT_W{1'b0}})) assert (ctx_bursts[owner[op]]);
+          if (!reported[op]) assert (ctx_bursts[owner[op]]);
           if (!reported[op] && (owner[op] == kill_ctx)) assert (!kill_ack);
         end else begin
           assert (open[op] == {COUNT_W{1'b0}});
@@ -223,7 +230,8 @@ module lmf_dma_drain_formal #(
                   (killed[op] && (planned[op] || !taken[op]) && (open[op] == bus[op])));
         end
         if (u_ops.release_entry[op]) begin
-          assert (planned[op] && (open[op] == {COUNT_W{1'b0}}));
+          assert (planned[op]);
+          assert ((open[op] == {COUNT_W{1'b0}}) || (killed[op] && reported[op] && (open[op] == bus[op])));
           assert (reported[op] || (u_ops.finish_any && (u_ops.finish_op == op)));
         end
       end

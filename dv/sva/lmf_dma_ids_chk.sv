@@ -19,7 +19,9 @@ module lmf_dma_ids_chk #(
     input logic [ID_W-1:0] r_id,
     input logic            r_end,
     input logic [ID_W-1:0] b_id,
-    input logic            b_end
+    input logic            b_end,
+    input logic [ IDS-1:0] dead_reg,
+    input logic [ IDS-1:0] killed_owned  // busy owned bursts whose operation is killed
 );
 
   a_alloc_free :
@@ -49,6 +51,21 @@ module lmf_dma_ids_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && (($past(busy_reg) & ~busy_reg) != '0) |->
       $past(r_valid && r_end) || $past(b_valid && b_end))
   else $error("ID freed without its last beat or response");
+
+  // DEAD BURSTS
+  // A busy burst of a killed operation is dead from the next cycle on and stays dead until it is
+  // freed, so a reused operation entry never sees it.
+  a_dead_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      ((busy_reg & $past(busy_reg) & $past(killed_owned) & ~dead_reg) == '0))
+  else $error("burst of a killed operation not marked dead");
+  a_dead_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      ((busy_reg & $past(busy_reg) & $past(dead_reg) & ~dead_reg) == '0))
+  else $error("dead burst turned live while still busy");
+
+  c_dead_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) (busy_reg & dead_reg) != '0);
 
   c_all_busy :
   cover property (@(posedge clk) disable iff (!rst_n) !free_any);

@@ -24,10 +24,14 @@ bind lmf_dma_ops lmf_dma_ops_chk #(
     .finish_killed(killed_reg[finish_op]),
     .finish_status(finish_status),
     .release_entry(release_entry),
-    .release_drained({issued_reg[3] && count_reg[3] == '0 && (reported_reg[3] || finish_op == 2'd3),
-                      issued_reg[2] && count_reg[2] == '0 && (reported_reg[2] || finish_op == 2'd2),
-                      issued_reg[1] && count_reg[1] == '0 && (reported_reg[1] || finish_op == 2'd1),
-                      issued_reg[0] && count_reg[0] == '0 && (reported_reg[0] || finish_op == 2'd0)}),
+    .release_drained({issued_reg[3] && ((count_reg[3] == '0 && (reported_reg[3] || finish_op == 2'd3)) ||
+                                        (killed_reg[3] && reported_reg[3])),
+                      issued_reg[2] && ((count_reg[2] == '0 && (reported_reg[2] || finish_op == 2'd2)) ||
+                                        (killed_reg[2] && reported_reg[2])),
+                      issued_reg[1] && ((count_reg[1] == '0 && (reported_reg[1] || finish_op == 2'd1)) ||
+                                        (killed_reg[1] && reported_reg[1])),
+                      issued_reg[0] && ((count_reg[0] == '0 && (reported_reg[0] || finish_op == 2'd0)) ||
+                                        (killed_reg[0] && reported_reg[0]))}),
     .bus_within({!valid_reg[3] || bus_reg[3] <= count_reg[3], !valid_reg[2] || bus_reg[2] <= count_reg[2],
                  !valid_reg[1] || bus_reg[1] <= count_reg[1], !valid_reg[0] || bus_reg[0] <= count_reg[0]})
 );

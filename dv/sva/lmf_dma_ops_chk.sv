@@ -42,7 +42,7 @@ module lmf_dma_ops_chk #(
   else $error("more chunks on the bus than open");
   a_release_drained :
   assert property (@(posedge clk) disable iff (!rst_n) (release_entry & ~release_drained) == 4'b0000)
-  else $error("entry freed with chunks still open or before its completion");
+  else $error("entry freed before its completion, or with chunks open off the bus");
 
   genvar source;
   generate

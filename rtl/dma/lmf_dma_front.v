@@ -44,12 +44,14 @@ module lmf_dma_front #(
     input  wire [                BUFFERS-1:0] buffer_free,
 
     // chunk ends and errors
-    input  wire [3:0] done_valid,
-    input  wire [7:0] done_op,
-    input  wire [3:0] set_buserr,
-    input  wire [3:0] set_uncorr,
-    input  wire [3:0] set_residue,
+    input wire [3:0] done_valid,
+    input wire [7:0] done_op,
+    input wire [3:0] set_buserr,
+    input wire [3:0] set_uncorr,
+    input wire [3:0] set_residue,
     output wire [3:0] op_stop,
+    output wire [3:0] op_killed,
+    output wire [4*`LMF_CTX_W-1:0] op_ctx,
 
     // bursts on the bus
     input wire       bus_start,
@@ -69,7 +71,6 @@ module lmf_dma_front #(
 
   localparam PAYLOAD_W = 1 + `LMF_CNT_W + `LMF_LOGN_W + `LMF_ADDR_W + `LMF_WORD_W + `LMF_TAG_W;
 
-  wire [3:0] unused_killed;
   wire iss_store;
   wire [PAYLOAD_W-1:0] iss_payload;
   wire plan_valid;
@@ -144,7 +145,8 @@ module lmf_dma_front #(
       .set_uncorr     (plan_set_uncorr | set_uncorr),
       .set_residue    (set_residue),
       .op_stop        (op_stop),
-      .op_killed      (unused_killed),
+      .op_killed      (op_killed),
+      .op_ctx         (op_ctx),
       .cpl_valid      (cpl_valid),
       .cpl_tag        (cpl_tag),
       .cpl_status     (cpl_status),
@@ -232,10 +234,10 @@ module lmf_dma_front #(
   );
 
   // UNUSED
-  // The kill vector and the planner idle flag only feed the checkers.
+  // The planner idle flag only feeds the checkers.
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_front = ^{unused_killed, plan_idle, iss_uop};
+  wire unused_front = ^{plan_idle, iss_uop};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -37,6 +37,7 @@ module lmf_dma_ops #(
     input  wire [               3:0] set_residue,
     output wire [               3:0] op_stop,
     output wire [               3:0] op_killed,
+    output wire [  4*`LMF_CTX_W-1:0] op_ctx,
     // completion
     output wire                      cpl_valid,
     output wire [    `LMF_TAG_W-1:0] cpl_tag,
@@ -105,9 +106,9 @@ module lmf_dma_ops #(
       if (!valid_reg[op]) new_op = op[OP_W-1:0];
     end
 
-    // A killed operation completes once only its bursts on the bus are left, and its entry stays
-    // until they drain, so that late beats still find it. One taken by the planner waits for the
-    // planner to end it, because its translation requests carry the window tag.
+    // A killed operation completes once only its bursts on the bus are left. One taken by the
+    // planner waits for the planner to end it, because its translation requests carry the window
+    // tag.
     finish = {OPS{1'b0}};
     for (op = 0; op < OPS; op = op + 1) begin
       finish[op] = valid_reg[op] && !reported_reg[op] &&
@@ -121,9 +122,15 @@ module lmf_dma_ops #(
       if (finish[op]) finish_op = op[OP_W-1:0];
     end
 
+    // A killed entry is freed in the cycle after its completion, even with bursts still on the
+    // bus. By then the ID table has marked those bursts dead, and their ends no longer reach this
+    // table. An entry still in the issue order FIFO stays until the planner has ended it, so the
+    // FIFO never names a reused entry.
     for (op = 0; op < OPS; op = op + 1) begin
-      release_entry[op] = valid_reg[op] && issued_reg[op] && (count_reg[op] == {COUNT_W{1'b0}}) &&
-          (reported_reg[op] || (finish_any && (finish_op == op[OP_W-1:0])));
+      release_entry[op] = valid_reg[op] && issued_reg[op] &&
+          (((count_reg[op] == {COUNT_W{1'b0}}) &&
+          (reported_reg[op] || (finish_any && (finish_op == op[OP_W-1:0])))) ||
+          (killed_reg[op] && reported_reg[op]));
     end
 
     if (killed_reg[finish_op]) finish_status = `LMF_ST_ABORTED;
@@ -168,11 +175,11 @@ module lmf_dma_ops #(
       if (valid_reg[op] && !reported_reg[op] && ctx_reg[op] == kill_ctx) ctx_busy = 1'b1;
     end
 
+    // Bursts left by a completed operation are shown by the ID table.
     ctx_bursts_vector = {CTXS{1'b0}};
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin
       for (op = 0; op < OPS; op = op + 1) begin
-        if (valid_reg[op] && (ctx_reg[op] == ctx[`LMF_CTX_W-1:0]) &&
-            (!reported_reg[op] || (bus_reg[op] != {COUNT_W{1'b0}}))) begin
+        if (valid_reg[op] && !reported_reg[op] && (ctx_reg[op] == ctx[`LMF_CTX_W-1:0])) begin
           ctx_bursts_vector[ctx] = 1'b1;
         end
       end
@@ -276,6 +283,7 @@ module lmf_dma_ops #(
   assign plan_payload = order_out[PAYLOAD_W-1:0];
   assign op_stop      = killed_reg | buserr_reg | uncorr_reg | residue_reg;
   assign op_killed    = killed_reg;
+  assign op_ctx       = {ctx_reg[3], ctx_reg[2], ctx_reg[1], ctx_reg[0]};
   assign cpl_valid    = cpl_valid_reg;
   assign cpl_tag      = cpl_tag_reg;
   assign cpl_status   = cpl_status_reg;

@@ -5,7 +5,9 @@ module lmf_dma_rowbuf #(
     parameter LANES = 256,
     parameter BUFFERS = 36,
     parameter BUFFER_W = 6,
-    parameter CHUNK_PAGES = 1
+    parameter CHUNK_PAGES = 1,
+    parameter IDS = 32,
+    parameter ID_W = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,6 +52,9 @@ module lmf_dma_rowbuf #(
     input  wire [         4:0] order_beats,
     input  wire                order_chunk_end,
     input  wire [         1:0] order_op,
+    input  wire [    ID_W-1:0] order_id,
+    input  wire [         3:0] op_killed,
+    input  wire [     IDS-1:0] id_dead,
 
     // completion records
     input  wire                       record_load,
@@ -183,7 +188,9 @@ module lmf_dma_rowbuf #(
   // ---------------------------------------------------------------------------------------------
 
   lmf_dma_wr #(
-      .BUFFER_W(BUFFER_W)
+      .BUFFER_W(BUFFER_W),
+      .IDS     (IDS),
+      .ID_W    (ID_W)
   ) u_wr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -195,6 +202,9 @@ module lmf_dma_rowbuf #(
       .order_beats      (order_beats),
       .order_chunk_end  (order_chunk_end),
       .order_op         (order_op),
+      .order_id         (order_id),
+      .op_killed        (op_killed),
+      .id_dead          (id_dead),
       .record_load      (record_load),
       .record_data      (record_data),
       .record_busy      (record_busy),

@@ -105,6 +105,7 @@ module lmf_dma_top #(
     output wire [ `LMF_CTXS-1:0] ctx_bursts,
 
     // status
+    output wire [1:0] bus_err,  // last beat of a read burst, or response of a write burst, with an error
     output wire dma_idle
 );
 
@@ -119,7 +120,7 @@ module lmf_dma_top #(
   localparam CODE_BEAT_W = BEAT_WORDS * `LMF_CODE_W;
   localparam PAGES_W = CHUNK_PAGES * `LMF_PAGE_W;
   localparam AW_W = ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W + BUFFER_W + 4 + 5 + 1 + 2;
-  localparam R_W = 1 + 2 + BUFFER_W + 4 + 2 + 1 + 1 + `LMF_AXI_DATA_W + 2 + 1;
+  localparam R_W = 1 + 2 + BUFFER_W + 4 + 2 + 1 + 1 + 1 + `LMF_AXI_DATA_W + 2 + 1;
   localparam [5:0] CREDITS_MAX = IDS;
   localparam [4:0] FULL_BEATS = CHUNK_BEATS;
 
@@ -132,6 +133,10 @@ module lmf_dma_top #(
   wire [3:0] set_buserr;
   wire [3:0] set_residue;
   wire [3:0] op_stop;
+  wire [3:0] op_killed;
+  wire [4*`LMF_CTX_W-1:0] op_ctx;
+  wire [IDS-1:0] id_dead;
+  wire [`LMF_CTXS-1:0] ids_ctx_bursts;
   wire ops_busy;
   wire ring_kill_busy;
   wire [`LMF_CTXS-1:0] ops_ctx_bursts;
@@ -165,11 +170,15 @@ module lmf_dma_top #(
   wire [4:0] r_in_beat;
   wire r_in_done;
   wire r_in_failed;
+  wire r_in_burst_failed;
+  wire r_in_dead;
   wire [BUFFER_W-1:0] r_target;
   wire [1:0] r_op;
   wire [3:0] r_beat;
   wire r_done;
   wire r_failed;
+  wire r_dead;
+  wire b_dead;
   wire b_data;
   wire [1:0] b_op;
   wire b_done;
@@ -229,6 +238,7 @@ module lmf_dma_top #(
   reg [`LMF_AXI_ID_W-1:0] b_id_reg;
   reg [1:0] b_resp_reg;
   reg bready_reg;
+  reg [1:0] bus_err_reg;
   wire drain_done_valid;
   wire [1:0] drain_done_op;
   wire [3:0] rowbuf_set_residue;
@@ -280,6 +290,8 @@ module lmf_dma_top #(
       .set_uncorr       (store_set_uncorr),
       .set_residue      (set_residue),
       .op_stop          (op_stop),
+      .op_killed        (op_killed),
+      .op_ctx           (op_ctx),
       .bus_start        (id_alloc),
       .bus_start_op     (id_alloc_op),
       .bus_end_valid    (bus_end_valid),
@@ -303,32 +315,41 @@ module lmf_dma_top #(
       .ID_W    (ID_W),
       .TARGET_W(BUFFER_W)
   ) u_ids (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .free_any    (id_free_any),
-      .free_id     (id_free),
-      .alloc_valid (id_alloc),
-      .alloc_kind  (id_alloc_kind),
-      .alloc_target(id_alloc_target),
-      .alloc_op    (id_alloc_op),
-      .alloc_beats (FULL_BEATS),
-      .alloc_bursts(id_alloc_bursts),
-      .r_valid     (r_data_in),
-      .r_id        (m_axi_data_rid[ID_W-1:0]),
-      .r_err       (m_axi_data_rresp[1]),
-      .r_kind      (r_kind),
-      .r_target    (r_in_target),
-      .r_op        (r_in_op),
-      .r_beat      (r_in_beat),
-      .r_done      (r_in_done),
-      .r_failed    (r_in_failed),
-      .b_valid     (b_data),
-      .b_id        (b_id_reg[ID_W-1:0]),
-      .b_err       (b_resp_reg[1]),
-      .b_op        (b_op),
-      .b_done      (b_done),
-      .b_failed    (b_failed),
-      .busy        (ids_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .free_any      (id_free_any),
+      .free_id       (id_free),
+      .alloc_valid   (id_alloc),
+      .alloc_kind    (id_alloc_kind),
+      .alloc_target  (id_alloc_target),
+      .alloc_owned   (1'b1),
+      .alloc_op      (id_alloc_op),
+      .alloc_ctx     (op_ctx[id_alloc_op*`LMF_CTX_W+:`LMF_CTX_W]),
+      .alloc_beats   (FULL_BEATS),
+      .alloc_bursts  (id_alloc_bursts),
+      .op_killed     (op_killed),
+      .dead          (id_dead),
+      .ctx_bursts    (ids_ctx_bursts),
+      .r_valid       (r_data_in),
+      .r_id          (m_axi_data_rid[ID_W-1:0]),
+      .r_err         (m_axi_data_rresp[1]),
+      .r_last        (m_axi_data_rlast),
+      .r_kind        (r_kind),
+      .r_target      (r_in_target),
+      .r_op          (r_in_op),
+      .r_beat        (r_in_beat),
+      .r_done        (r_in_done),
+      .r_failed      (r_in_failed),
+      .r_burst_failed(r_in_burst_failed),
+      .r_dead        (r_in_dead),
+      .b_valid       (b_data),
+      .b_id          (b_id_reg[ID_W-1:0]),
+      .b_err         (b_resp_reg[1]),
+      .b_op          (b_op),
+      .b_done        (b_done),
+      .b_failed      (b_failed),
+      .b_dead        (b_dead),
+      .busy          (ids_busy)
   );
 
   assign load_credit = ({1'b0, credits_reg} + (chunk_split ? 7'd2 : 7'd1)) <= {1'b0, CREDITS_MAX};
@@ -527,6 +548,7 @@ module lmf_dma_top #(
         r_in_op,
         r_in_done,
         r_in_failed,
+        r_in_dead,
         m_axi_data_rdata,
         m_axi_data_rresp,
         m_axi_data_rlast
@@ -540,12 +562,16 @@ module lmf_dma_top #(
   assign m_axi_data_rready = r_queue_ready && rst_n;
   assign r_in = m_axi_data_rvalid && m_axi_data_rready;
   assign r_data_in = r_in && !m_axi_data_rid[`LMF_AXI_ID_W-1];
-  assign {r_head_ring, r_head_slot, r_target, r_beat, r_op, r_done, r_failed, r_head_data,
+  assign {r_head_ring, r_head_slot, r_target, r_beat, r_op, r_done, r_failed, r_dead, r_head_data,
           r_head_resp, r_head_last} = r_head;
   assign r_pop = r_head_valid;
   assign r_data_pop = r_pop && !r_head_ring;
   assign ring_r_valid = r_pop && r_head_ring;
-  assign r_discard = op_stop[r_op];
+
+  // A beat of a dead burst is dropped and leaves no trace in the operation table, whose entry may
+  // hold a new operation by now. One looked up in the cycle before the ID table marked it dead pops
+  // while the entry is still killed, so op_stop drops it.
+  assign r_discard = r_dead || op_stop[r_op];
   assign r_write = r_data_pop && !r_discard;
   assign drain_push = r_data_pop && r_done && !r_failed && !r_discard;
   assign r_release = r_data_pop && r_done && (r_failed || r_discard);
@@ -584,7 +610,9 @@ module lmf_dma_top #(
       .LANES      (LANES),
       .BUFFERS    (BUFFERS),
       .BUFFER_W   (BUFFER_W),
-      .CHUNK_PAGES(CHUNK_PAGES)
+      .CHUNK_PAGES(CHUNK_PAGES),
+      .IDS        (IDS),
+      .ID_W       (ID_W)
   ) u_rowbuf (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -619,6 +647,9 @@ module lmf_dma_top #(
       .order_beats      (aw_queue_head[5+1+2-1-:5]),
       .order_chunk_end  (aw_queue_head[2]),
       .order_op         (aw_queue_head[1:0]),
+      .order_id         (aw_queue_head[AW_W-1-:ID_W]),
+      .op_killed        (op_killed),
+      .id_dead          (id_dead),
       .record_load      (record_load),
       .record_data      (record_data),
       .record_busy      (record_busy),
@@ -640,16 +671,28 @@ module lmf_dma_top #(
   // RELEASES AND STATUS EVENTS
   // ---------------------------------------------------------------------------------------------
 
-  assign done_valid = {b_done, aw_drop, drain_done_valid, r_release};
+  assign done_valid = {b_done && !b_dead, aw_drop, drain_done_valid, r_release && !r_dead};
   assign done_op = {b_op, store_out_op, drain_done_op, r_op};
-  assign set_buserr = ((r_data_pop && r_head_resp[1]) ? (4'b0001 << r_op) : 4'b0000)
-      | ((b_data && b_resp_reg[1]) ? (4'b0001 << b_op) : 4'b0000);
+  assign set_buserr = ((r_data_pop && !r_dead && r_head_resp[1]) ? (4'b0001 << r_op) : 4'b0000)
+      | ((b_data && !b_dead && b_resp_reg[1]) ? (4'b0001 << b_op) : 4'b0000);
   assign set_residue = rowbuf_set_residue | store_set_residue;
 
   // BURSTS OUTSTANDING
-  assign bus_end_valid = {b_done, r_data_pop && r_done};
+  assign bus_end_valid = {b_done && !b_dead, r_data_pop && r_done && !r_dead};
   assign bus_end_op = {b_op, r_op};
-  assign ctx_bursts = ops_ctx_bursts | ring_ctx_busy;
+  assign ctx_bursts = ops_ctx_bursts | ids_ctx_bursts | ring_ctx_busy;
+
+  // ERROR COUNT
+  // Dead bursts count too, because the fault counter charges the bus and not the operation.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_err_reg <= 2'b00;
+    end else begin
+      bus_err_reg <= {b_data && b_resp_reg[1], r_data_in && m_axi_data_rlast && r_in_burst_failed};
+    end
+  end
+
+  assign bus_err = bus_err_reg;
 
   // ---------------------------------------------------------------------------------------------
   // IDLE

@@ -2,7 +2,9 @@
 `include "lmf_defs.vh"
 
 module lmf_dma_wr #(
-    parameter BUFFER_W = 6
+    parameter BUFFER_W = 6,
+    parameter IDS = 32,
+    parameter ID_W = 5
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -15,6 +17,10 @@ module lmf_dma_wr #(
     input  wire [                4:0] order_beats,
     input  wire                       order_chunk_end,
     input  wire [                1:0] order_op,
+    input  wire [           ID_W-1:0] order_id,
+    // dead bursts
+    input  wire [                3:0] op_killed,
+    input  wire [            IDS-1:0] id_dead,
     // completion record data
     input  wire                       record_load,
     input  wire [`LMF_AXI_DATA_W-1:0] record_data,
@@ -39,7 +45,7 @@ module lmf_dma_wr #(
 );
 
   localparam ORDER_DEPTH = 4;
-  localparam ORDER_W = 1 + BUFFER_W + 4 + 5 + 1 + 2;
+  localparam ORDER_W = 1 + BUFFER_W + 4 + 5 + 1 + 2 + ID_W;
   localparam OUT_DEPTH = 4;
   localparam OUT_W = `LMF_AXI_DATA_W + 1;
   localparam BEAT_WORDS = 16;
@@ -53,6 +59,8 @@ module lmf_dma_wr #(
   wire [                4:0] head_beats;
   wire                       head_chunk_end;
   wire [                1:0] head_op;
+  wire [           ID_W-1:0] head_id;
+  wire                       head_dead;
   wire                       head_pop;
   wire                       burst_last;
   wire                       room;
@@ -72,6 +80,7 @@ module lmf_dma_wr #(
   reg                        pend_valid_reg;
   reg                        pend_last_reg;
   reg  [                1:0] pend_op_reg;
+  reg                        pend_dead_reg;
   reg                        record_valid_reg;
   reg  [`LMF_AXI_DATA_W-1:0] record_reg;
 
@@ -80,18 +89,26 @@ module lmf_dma_wr #(
       .WIDTH(ORDER_W),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(order_valid),
       .s_ready(order_ready),
-      .s_data ({order_record, order_buffer, order_first, order_beats, order_chunk_end, order_op}),
+      .s_data({
+        order_record, order_buffer, order_first, order_beats, order_chunk_end, order_op, order_id
+      }),
       .m_valid(head_valid),
       .m_ready(head_pop),
-      .m_data (head),
-      .count  (order_count)
+      .m_data(head),
+      .count(order_count)
   );
 
-  assign {head_record, head_buffer, head_first, head_beats, head_chunk_end, head_op} = head;
+  assign {head_record, head_buffer, head_first, head_beats, head_chunk_end, head_op, head_id} = head;
+
+  // A beat of a killed store still goes out with its data and all strobes, as the AXI rules of
+  // the block require. An uncorrectable word in it raises nothing, because the entry it names may
+  // hold a new operation. The ID table marks the burst dead one cycle after the kill, and the kill
+  // flag of the entry covers that cycle.
+  assign head_dead = id_dead[head_id] || op_killed[head_op];
 
   // BEAT READS
   // A read is issued only when the output FIFO will have room for its data one cycle later.
@@ -120,6 +137,7 @@ module lmf_dma_wr #(
     if (rd_fire) begin
       pend_last_reg <= burst_last;
       pend_op_reg   <= head_op;
+      pend_dead_reg <= head_dead;
     end
     if (record_load) record_reg <= record_data;
   end
@@ -172,7 +190,8 @@ module lmf_dma_wr #(
   assign rd_addr = {head_buffer, head_first + sent_reg[3:0]};
   assign buffer_free_valid = rd_fire && burst_last && head_chunk_end;
   assign buffer_free_index = head_buffer;
-  assign set_residue = (pend_valid_reg && (|beat_double)) ? (4'b0001 << pend_op_reg) : 4'b0000;
+  assign set_residue = (pend_valid_reg && !pend_dead_reg && (|beat_double)) ? (4'b0001 << pend_op_reg)
+      : 4'b0000;
   assign record_busy = record_valid_reg;
   assign open = head_valid || out_valid || pend_valid_reg;
   assign idle = !open && !record_valid_reg && (order_count == 3'd0);

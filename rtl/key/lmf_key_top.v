@@ -92,6 +92,7 @@ module lmf_key_top #(
 
     // status
     output wire twid_bus_err,  // last beat of a table burst with an error response
+    output wire bus_err,       // last beat of a key burst with an error response
     output wire key_idle
 );
 
@@ -123,7 +124,12 @@ module lmf_key_top #(
   // ---------------------------------------------------------------------------------------------
   // DECLARATIONS
   // ---------------------------------------------------------------------------------------------
-  wire    [                             3:0] unused_killed;
+  wire    [                             3:0] op_killed;
+  wire    [                4*`LMF_CTX_W-1:0] op_ctx;
+  wire    [                         IDS-1:0] unused_id_dead;
+  wire    [                   `LMF_CTXS-1:0] ids_ctx_bursts;
+  wire    [                   `LMF_CTXS-1:0] ops_ctx_bursts;
+  wire                                       unused_b_dead;
   wire    [                             1:0] unused_b_op;
   wire                                       unused_b_done;
   wire                                       unused_b_failed;
@@ -187,6 +193,8 @@ module lmf_key_top #(
   wire    [                             4:0] r_in_beat;
   wire                                       r_in_done;
   wire                                       r_in_failed;
+  wire                                       r_in_burst_failed;
+  wire                                       r_in_dead;
   wire                                       ids_busy;
   reg     [                             5:0] credits_reg;
   reg     [                             5:0] credits_next;
@@ -223,6 +231,8 @@ module lmf_key_top #(
   reg                                        r_failed_reg;
   reg     [             `LMF_AXI_DATA_W-1:0] r_data_reg;
   reg                                        r_err_reg;
+  reg                                        r_dead_reg;
+  reg                                        bus_err_reg;
   reg                                        rready_reg;
   wire                                       r_key;
   wire                                       r_discard;
@@ -285,13 +295,14 @@ module lmf_key_top #(
       .done_op        (done_op),
       .bus_start      (load_fire),
       .bus_start_op   (chunk_op),
-      .bus_end_valid  (r_key && r_done_reg),
+      .bus_end_valid  (r_key && r_done_reg && !r_dead_reg),
       .bus_end_op     (r_op_reg),
       .set_buserr     (set_buserr),
       .set_uncorr     (set_uncorr),
       .set_residue    (set_residue),
       .op_stop        (op_stop),
-      .op_killed      (unused_killed),
+      .op_killed      (op_killed),
+      .op_ctx         (op_ctx),
       .cpl_valid      (cpl_valid),
       .cpl_tag        (cpl_tag),
       .cpl_status     (cpl_status),
@@ -299,7 +310,7 @@ module lmf_key_top #(
       .kill_ctx       (kill_ctx),
       .kill_other_busy(twid_kill_busy),
       .kill_ack       (kill_ack),
-      .ctx_bursts     (ctx_bursts),
+      .ctx_bursts     (ops_ctx_bursts),
       .busy           (ops_busy)
   );
 
@@ -437,32 +448,41 @@ module lmf_key_top #(
       .ID_W    (ID_W),
       .TARGET_W(TARGET_W)
   ) u_ids (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .free_any    (id_free_any),
-      .free_id     (id_free),
-      .alloc_valid (id_alloc),
-      .alloc_kind  (fill_fire),
-      .alloc_target(id_alloc_target),
-      .alloc_op    (chunk_op),
-      .alloc_beats (id_alloc_beats),
-      .alloc_bursts(chunk_split ? 2'd2 : 2'd1),
-      .r_valid     (r_in),
-      .r_id        (m_axi_key_rid[ID_W-1:0]),
-      .r_err       (m_axi_key_rresp[1]),
-      .r_kind      (r_kind),
-      .r_target    (r_in_target),
-      .r_op        (r_in_op),
-      .r_beat      (r_in_beat),
-      .r_done      (r_in_done),
-      .r_failed    (r_in_failed),
-      .b_valid     (1'b0),
-      .b_id        ({ID_W{1'b0}}),
-      .b_err       (1'b0),
-      .b_op        (unused_b_op),
-      .b_done      (unused_b_done),
-      .b_failed    (unused_b_failed),
-      .busy        (ids_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .free_any      (id_free_any),
+      .free_id       (id_free),
+      .alloc_valid   (id_alloc),
+      .alloc_kind    (fill_fire),
+      .alloc_target  (id_alloc_target),
+      .alloc_owned   (!fill_fire),
+      .alloc_op      (chunk_op),
+      .alloc_ctx     (op_ctx[chunk_op*`LMF_CTX_W+:`LMF_CTX_W]),
+      .alloc_beats   (id_alloc_beats),
+      .alloc_bursts  (chunk_split ? 2'd2 : 2'd1),
+      .op_killed     (op_killed),
+      .dead          (unused_id_dead),
+      .ctx_bursts    (ids_ctx_bursts),
+      .r_valid       (r_in),
+      .r_id          (m_axi_key_rid[ID_W-1:0]),
+      .r_err         (m_axi_key_rresp[1]),
+      .r_last        (m_axi_key_rlast),
+      .r_kind        (r_kind),
+      .r_target      (r_in_target),
+      .r_op          (r_in_op),
+      .r_beat        (r_in_beat),
+      .r_done        (r_in_done),
+      .r_failed      (r_in_failed),
+      .r_burst_failed(r_in_burst_failed),
+      .r_dead        (r_in_dead),
+      .b_valid       (1'b0),
+      .b_id          ({ID_W{1'b0}}),
+      .b_err         (1'b0),
+      .b_op          (unused_b_op),
+      .b_done        (unused_b_done),
+      .b_failed      (unused_b_failed),
+      .b_dead        (unused_b_dead),
+      .busy          (ids_busy)
   );
 
   assign load_credit = ({1'b0, credits_reg} + (chunk_split ? 7'd2 : 7'd1)) <= {1'b0, CREDITS_MAX};
@@ -540,9 +560,11 @@ module lmf_key_top #(
     if (!rst_n) begin
       r_valid_reg <= 1'b0;
       rready_reg  <= 1'b0;
+      bus_err_reg <= 1'b0;
     end else begin
       r_valid_reg <= r_in;
       rready_reg  <= 1'b1;
+      bus_err_reg <= r_in && !r_kind && m_axi_key_rlast && r_in_burst_failed;
     end
   end
 
@@ -556,17 +578,21 @@ module lmf_key_top #(
       r_failed_reg <= r_in_failed;
       r_data_reg   <= m_axi_key_rdata;
       r_err_reg    <= m_axi_key_rresp[1];
+      r_dead_reg   <= r_in_dead;
     end
   end
 
   assign m_axi_key_rready = rready_reg && rst_n;
   assign r_in = m_axi_key_rvalid && m_axi_key_rready;
   assign r_key = r_valid_reg && !r_kind_reg;
-  assign r_discard = op_stop[r_op_reg];
+  // A beat of a dead burst is dropped without touching the operation table, whose entry may hold
+  // a new operation by now.
+  assign r_discard = r_dead_reg || op_stop[r_op_reg];
   assign r_write = r_key && !r_discard;
   assign drain_push = r_key && r_done_reg && !r_failed_reg && !r_discard;
   assign r_release = r_key && r_done_reg && (r_failed_reg || r_discard);
   assign twid_bus_err = r_valid_reg && r_kind_reg && r_done_reg && r_failed_reg;
+  assign bus_err = bus_err_reg;
 
   genvar word;
   generate
@@ -656,9 +682,10 @@ module lmf_key_top #(
   end
 
   assign buffer_free = free_vector;
-  assign done_valid = {drain_done_valid, r_release};
+  assign done_valid = {drain_done_valid, r_release && !r_dead_reg};
   assign done_op = {drain_done_op, r_op_reg};
-  assign set_buserr = (r_key && r_err_reg) ? (4'b0001 << r_op_reg) : 4'b0000;
+  assign set_buserr = (r_key && !r_dead_reg && r_err_reg) ? (4'b0001 << r_op_reg) : 4'b0000;
+  assign ctx_bursts = ops_ctx_bursts | ids_ctx_bursts;
   assign set_residue = drain_set_residue;
 
   // ---------------------------------------------------------------------------------------------
@@ -677,8 +704,8 @@ module lmf_key_top #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_top = ^{reg_rd_valid, iss_retry, chunk_store, plan_idle, drain_idle, reg_wdata[31:1],
-                      reg_addr[1:0], iss_uop, r_in_beat[4], m_axi_key_rresp[0], m_axi_key_rid[5], unused_killed,
-                      unused_b_op, unused_b_done, unused_b_failed, unused_drain_queue_ready,
+                      reg_addr[1:0], iss_uop, r_in_beat[4], m_axi_key_rresp[0], m_axi_key_rid[5], unused_id_dead,
+                      unused_b_dead, unused_b_op, unused_b_done, unused_b_failed, unused_drain_queue_ready,
                       unused_drain_queue_count};
   /* verilator lint_on UNUSEDSIGNAL */
 

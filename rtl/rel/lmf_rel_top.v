@@ -54,8 +54,10 @@ module lmf_rel_top (
     input wire                   scrub_err_valid,
     input wire [`LMF_PAGE_W-1:0] scrub_err_page,
 
-    // key and twiddle streamer
-    input wire twid_bus_err,
+    // bursts answered with an error
+    input wire       twid_bus_err,
+    input wire [1:0] dma_bus_err,
+    input wire       key_bus_err,
 
     // context kill
     output wire                           kill_valid,
@@ -173,6 +175,8 @@ module lmf_rel_top (
   reg                          fatal_seen_reg;
   reg                          corrected_reg;
   reg                          twid_bus_err_reg;
+  reg [                   1:0] dma_bus_err_reg;
+  reg                          key_bus_err_reg;
   reg [         CPL_PORTS-1:0] cpl_valid_reg;
   reg [CPL_PORTS*STATUS_W-1:0] cpl_status_reg;
 
@@ -188,6 +192,8 @@ module lmf_rel_top (
       fatal_seen_reg   <= 1'b0;
       corrected_reg    <= 1'b0;
       twid_bus_err_reg <= 1'b0;
+      dma_bus_err_reg  <= 2'b00;
+      key_bus_err_reg  <= 1'b0;
       cpl_valid_reg    <= {CPL_PORTS{1'b0}};
     end else begin
       now_reg          <= now_reg + TIME_ONE;
@@ -200,6 +206,8 @@ module lmf_rel_top (
       fatal_seen_reg   <= fatal_seen_reg || fatal_in_reg;
       corrected_reg    <= spm_evt_corrected;
       twid_bus_err_reg <= twid_bus_err;
+      dma_bus_err_reg  <= dma_bus_err;
+      key_bus_err_reg  <= key_bus_err;
       cpl_valid_reg    <= cpl_valid_units;
     end
   end
@@ -375,8 +383,6 @@ module lmf_rel_top (
   reg     [  SOURCES*INC_W-1:0] count_inc;
   wire    [SOURCES*COUNT_W-1:0] count;
   wire    [      CPL_PORTS-1:0] cpl_residue;
-  wire                          dma_buserr;
-  wire                          key_buserr;
   wire                          ntt_twiddle;
   integer                       e;
   reg     [          INC_W-1:0] wdog_events;
@@ -388,12 +394,8 @@ module lmf_rel_top (
     end
   endgenerate
 
-  assign dma_buserr = cpl_valid_reg[`LMF_REL_CPL_DMA] &&
-      (cpl_status_reg[`LMF_REL_CPL_DMA*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
   assign ntt_twiddle = cpl_valid_reg[`LMF_REL_CPL_NTT] &&
       (cpl_status_reg[`LMF_REL_CPL_NTT*STATUS_W+:STATUS_W] == `LMF_ST_TWIDDLE);
-  assign key_buserr = cpl_valid_reg[`LMF_REL_CPL_KEY] &&
-      (cpl_status_reg[`LMF_REL_CPL_KEY*STATUS_W+:STATUS_W] == `LMF_ST_BUSERR);
 
   always @* begin
     wdog_events = {INC_W{1'b0}};
@@ -414,10 +416,11 @@ module lmf_rel_top (
         {{(INC_W - 1) {1'b0}}, fatal_rise};
     count_inc[`LMF_SRC_SPM*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, corrected_reg} +
         {{(INC_W - 1) {1'b0}}, scrub_found};
-    count_inc[`LMF_SRC_DMA*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, dma_buserr};
-    count_inc[`LMF_SRC_KEY*INC_W+:INC_W] = {
-      {(INC_W - 1) {1'b0}}, key_buserr || cpl_residue[`LMF_REL_CPL_KEY]
-    } + {{(INC_W - 1) {1'b0}}, ntt_twiddle} + {{(INC_W - 1) {1'b0}}, twid_bus_err_reg};
+    count_inc[`LMF_SRC_DMA*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, dma_bus_err_reg[0]} +
+        {{(INC_W - 1) {1'b0}}, dma_bus_err_reg[1]};
+    count_inc[`LMF_SRC_KEY*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, key_bus_err_reg} +
+        {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_KEY]} +
+        {{(INC_W - 1) {1'b0}}, ntt_twiddle} + {{(INC_W - 1) {1'b0}}, twid_bus_err_reg};
     count_inc[`LMF_SRC_MAU*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_MAU]};
     count_inc[`LMF_SRC_NTT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_NTT]};
     count_inc[`LMF_SRC_PERM*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, cpl_residue[`LMF_REL_CPL_PERM]};

@@ -94,6 +94,7 @@ module tb_dma;
   reg  [                             3:0] kill_ctx = '0;
   wire                                    kill_ack;
   wire [                            15:0] ctx_bursts;
+  wire [                             1:0] bus_err;
   wire                                    dma_idle;
 
   wire                                    awvalid;
@@ -218,8 +219,20 @@ module tb_dma;
       .kill_ctx          (kill_ctx),
       .kill_ack          (kill_ack),
       .ctx_bursts        (ctx_bursts),
+      .bus_err           (bus_err),
       .dma_idle          (dma_idle)
   );
+
+  // Error pulses, one per burst answered with an error
+  integer rd_err_pulses = 0;
+  integer wr_err_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bus_err[0]) rd_err_pulses = rd_err_pulses + 1;
+      if (bus_err[1]) wr_err_pulses = wr_err_pulses + 1;
+    end
+  end
 
   lmf_axi_mem_model #(
       .MEM_BYTES   (MEM_BYTES),
@@ -974,6 +987,85 @@ module tb_dma;
     wait_idle();
     $display("tb_dma: kill with reads held %0d cycles acknowledged in %0d cycles, done at cycle %0d",
              6000, kill_ack_cycles, cycle);
+
+    // ---- four killed loads with their first reads held, then other contexts at once
+    // Each load keeps one read held by memory and one held burst also carries an error. The
+    // operation table must take new work as soon as the kills complete, and the late beats and
+    // error of the dead bursts must not reach the operations that reuse the entries.
+    u_mem.set_latency(10, 10);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    for (int i = 0; i < 4; i++) begin
+      make_op(16 + i, KIND_LOAD, i, 0, 10, 0, `LMF_ST_ABORTED);
+      u_mem.hold_range(i, op_addr[16+i], op_addr[16+i] + 63, 3000);
+      issue(16 + i);
+    end
+    u_mem.inject_range_error(0, op_addr[18], op_addr[18], `LMF_AXI_RESP_SLVERR, 1, 0);
+    wait_cycles(300);
+    for (int c = 0; c < 4; c++)
+      if (out_rd[c] != 1) fail($sformatf("context %0d has %0d reads out, expected 1 held", c, out_rd[c]));
+    rd_err_pulses = 0;
+    kill_cycle = cycle;
+    for (int c = 0; c < 4; c++) kill(c);
+    for (int i = 0; i < 4; i++) begin
+      if (!op_done[16+i] || op_status[16+i] != `LMF_ST_ABORTED)
+        fail($sformatf("killed load of context %0d not completed as aborted", i));
+    end
+    tag_a = cycle;
+    make_op(20, KIND_LOAD, 5, 0, 10, 0, `LMF_ST_CLEAN);
+    issue(20);
+    check_op(20);
+    tag_b = cycle - tag_a;
+    if (tag_b > 400)
+      fail($sformatf("load of another context took %0d cycles behind four killed loads", tag_b));
+    if (out_rd[0] + out_rd[1] + out_rd[2] + out_rd[3] != 4) fail("held reads returned early");
+    for (int c = 0; c < 4; c++) if (!ctx_bursts[c]) fail("burst status of a killed context cleared");
+
+    // Loads and stores of other contexts run while the held reads return into reused entries.
+    tag_c = 0;
+    while ((out_rd[0] + out_rd[1] + out_rd[2] + out_rd[3] != 0 || tag_c < 8) && cycle < 1000000) begin
+      for (int i = 0; i < 4; i++) begin
+        make_op(21 + i, (i % 2) ? KIND_STORE : KIND_LOAD, 5 + i, 0, 10, 1, `LMF_ST_CLEAN);
+        issue(21 + i);
+      end
+      for (int i = 0; i < 4; i++) check_op(21 + i);
+      tag_c++;
+    end
+    wait_idle();
+    if (page_write_after(16, kill_cycle) || page_write_after(17, kill_cycle) ||
+        page_write_after(18, kill_cycle) || page_write_after(19, kill_cycle))
+      fail("read data of a dead burst was written to the scratchpad");
+    for (int i = 0; i < 4; i++) check_op(16 + i);
+    if (rd_err_pulses != 1)
+      fail($sformatf("%0d error pulses for one held read with an error, expected 1", rd_err_pulses));
+    if (ctx_bursts != 16'd0) fail("burst status left set with the DMA idle");
+    u_mem.clear_errors();
+    for (int i = 0; i < 4; i++) u_mem.clear_hold(i);
+    $display("tb_dma: next load %0d cycles after four kills with reads held, %0d rounds beside the held reads, done at cycle %0d",
+             tag_b, tag_c, cycle);
+
+    // ---- error pulses count bursts, not operations
+    // One limb at N = 1,024 is four bursts. The second and fourth read bursts of a load, and two
+    // write bursts of a store, are answered with an error. Memory answers late, so that every
+    // burst is out before the first error stops the operation.
+    u_mem.set_latency(200, 200);
+    rd_err_pulses = 0;
+    wr_err_pulses = 0;
+    make_op(24, KIND_LOAD, 6, 0, 10, 0, `LMF_ST_BUSERR);
+    make_op(25, KIND_STORE, 7, 0, 10, 0, `LMF_ST_BUSERR);
+    u_mem.inject_range_error(0, op_addr[24] + 1024, op_addr[24] + 1024, `LMF_AXI_RESP_SLVERR, 1, 0);
+    u_mem.inject_range_error(1, op_addr[24] + 3072, op_addr[24] + 3072, `LMF_AXI_RESP_SLVERR, 1, 0);
+    u_mem.inject_range_error(2, op_addr[25], op_addr[25], `LMF_AXI_RESP_SLVERR, 0, 1);
+    u_mem.inject_range_error(3, op_addr[25] + 2048, op_addr[25] + 2048, `LMF_AXI_RESP_DECERR, 0, 1);
+    issue(24);
+    issue(25);
+    check_op(24);
+    check_op(25);
+    wait_idle();
+    u_mem.clear_errors();
+    if (rd_err_pulses != 2) fail($sformatf("%0d read error pulses for two bursts, expected 2", rd_err_pulses));
+    if (wr_err_pulses != 2) fail($sformatf("%0d write error pulses for two bursts, expected 2", wr_err_pulses));
+    $display("tb_dma: %0d read and %0d write error pulses done at cycle %0d", rd_err_pulses,
+             wr_err_pulses, cycle);
 
     // ---- translation error
     u_mem.set_latency(5, 40);

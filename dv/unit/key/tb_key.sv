@@ -91,6 +91,7 @@ module tb_key;
   reg  [                             3:0] kill_ctx = '0;
   wire                                    kill_ack;
   wire [                            15:0] ctx_bursts;
+  wire                                    bus_err;
   wire                                    key_idle;
   wire                                    arvalid;
   wire                                    arready;
@@ -182,8 +183,14 @@ module tb_key;
       .kill_ctx         (kill_ctx),
       .kill_ack         (kill_ack),
       .ctx_bursts       (ctx_bursts),
+      .bus_err          (bus_err),
       .key_idle         (key_idle)
   );
+
+  // Error pulses of key bursts, one per burst answered with an error
+  integer err_pulses = 0;
+
+  always @(posedge clk) if (rst_n && bus_err) err_pulses = err_pulses + 1;
 
   lmf_axi_key_model #(
       .MEM_BYTES   (64'd8388608),
@@ -697,6 +704,16 @@ module tb_key;
   integer uncorr_seen;
   integer bursts_before;
   integer tags[8];
+  integer kill_cycles[4];
+  integer next_cycles;
+  integer rounds;
+
+  function automatic bit written_after(input integer tag, input integer when);
+    written_after = 0;
+    for (int limb = 0; limb <= op_cnt[tag]; limb++)
+    for (int index = 0; index < limb_pages(op_logn[tag]); index++)
+    if (spm_written[op_pages[tag][limb][index]] > when) written_after = 1;
+  endfunction
 
   initial begin
     seed = $urandom(seed);
@@ -901,6 +918,80 @@ module tb_key;
     wait_idle();
     $display("tb_key: kill with key reads held 6000 cycles acknowledged in %0d cycles",
              kill_ack_cycles);
+
+    // ---- four killed key loads with their first reads held, then other contexts at once
+    // One held burst also carries an error. The operation table must take new work as soon as the
+    // kills complete, and the late beats and error of the dead bursts must not reach the key loads
+    // that reuse the entries.
+    u_key.set_latency(10, 10);
+    for (int i = 0; i < 4; i++) begin
+      make_op(16 + i, i, 0, 10, 0, `LMF_ST_ABORTED);
+      u_key.memory.hold_range(i, op_addr[16+i], op_addr[16+i] + 63, 3000);
+      issue(16 + i);
+    end
+    u_key.inject_range_error(0, op_addr[18], op_addr[18], `LMF_AXI_RESP_SLVERR);
+    wait_cycles(300);
+    for (int c = 0; c < 4; c++)
+    if (out_key[c] != 1)
+      fail($sformatf("context %0d has %0d key reads out, expected 1 held", c, out_key[c]));
+    err_pulses = 0;
+    for (int c = 0; c < 4; c++) begin
+      kill_cycles[c] = cycle;
+      kill(c, -1);
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (!op_done[16+i] || op_status[16+i] != `LMF_ST_ABORTED)
+        fail($sformatf("killed key load of context %0d not completed as aborted", i));
+    end
+    next_cycles = cycle;
+    make_op(20, 5, 0, 10, 0, `LMF_ST_CLEAN);
+    issue(20);
+    check_op(20);
+    next_cycles = cycle - next_cycles;
+    if (next_cycles > 400)
+      fail($sformatf(
+           "key load of another context took %0d cycles behind four killed loads", next_cycles));
+    if (out_key[0] + out_key[1] + out_key[2] + out_key[3] != 4)
+      fail("held key reads returned early");
+    for (int c = 0; c < 4; c++)
+    if (!ctx_bursts[c]) fail("burst status of a killed context cleared");
+    rounds = 0;
+    while ((out_key[0] + out_key[1] + out_key[2] + out_key[3] != 0 || rounds < 8) && cycle < 1000000) begin
+      for (int i = 0; i < 4; i++) begin
+        make_op(21 + i, 5 + i, 0, 10, 1, `LMF_ST_CLEAN);
+        issue(21 + i);
+      end
+      for (int i = 0; i < 4; i++) check_op(21 + i);
+      rounds++;
+    end
+    wait_idle();
+    for (int i = 0; i < 4; i++)
+    if (written_after(16 + i, kill_cycles[i] + 16))
+      fail("key data of a dead burst was written to the scratchpad");
+    if (err_pulses != 1)
+      fail($sformatf("%0d error pulses for one held key read with an error, expected 1", err_pulses
+           ));
+    if (ctx_bursts != 16'd0) fail("burst status left set with the streamer idle");
+    for (int i = 0; i < 4; i++) check_op(16 + i);
+    u_key.clear_errors();
+    for (int i = 0; i < 4; i++) u_key.memory.clear_hold(i);
+    $display(
+        "tb_key: next key load %0d cycles after four kills with reads held, %0d rounds beside them",
+        next_cycles, rounds);
+
+    // ---- error pulses count bursts: the second and fourth bursts of one key load fail
+    u_key.set_latency(200, 200);
+    err_pulses = 0;
+    make_op(24, 6, 0, 10, 0, `LMF_ST_BUSERR);
+    u_key.inject_range_error(0, op_addr[24] + 1024, op_addr[24] + 1024, `LMF_AXI_RESP_SLVERR);
+    u_key.inject_range_error(1, op_addr[24] + 3072, op_addr[24] + 3072, `LMF_AXI_RESP_DECERR);
+    issue(24);
+    check_op(24);
+    wait_idle();
+    u_key.clear_errors();
+    if (err_pulses != 2)
+      fail($sformatf("%0d error pulses for two key bursts, expected 2", err_pulses));
+    u_key.set_latency(5, 150);
 
     // ---- error response on a fill shared by two contexts
     fill_table(table_addr(7, 0), 192);

@@ -90,6 +90,8 @@ module tb_rel;
   reg                    scrub_err_valid = 1'b0;
   reg  [           10:0] scrub_err_page = 11'd0;
   reg                    twid_bus_err = 1'b0;
+  reg  [            1:0] dma_bus_err = 2'b00;
+  reg                    key_bus_err = 1'b0;
   wire                   kill_valid;
   wire [            3:0] kill_ctx;
   wire [            7:0] kill_code;
@@ -137,6 +139,8 @@ module tb_rel;
       .scrub_err_valid  (scrub_err_valid),
       .scrub_err_page   (scrub_err_page),
       .twid_bus_err     (twid_bus_err),
+      .dma_bus_err      (dma_bus_err),
+      .key_bus_err      (key_bus_err),
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
       .kill_code        (kill_code),
@@ -170,6 +174,8 @@ module tb_rel;
   reg [10:0] nx_scrub_page = 11'd0;
   reg nx_corrected = 1'b0;
   reg nx_twid_bus = 1'b0;
+  reg [1:0] nx_dma_bus = 2'b00;
+  reg nx_key_bus = 1'b0;
   reg nx_fatal = 1'b0;
   reg [CTXS*32-1:0] nx_budget = {(CTXS * 32) {1'b0}};
   reg [5:0] nx_cpl = 6'd0;
@@ -275,6 +281,8 @@ module tb_rel;
     scrub_err_page <= nx_scrub_page;
     spm_evt_corrected <= nx_corrected;
     twid_bus_err <= nx_twid_bus;
+    dma_bus_err <= nx_dma_bus;
+    key_bus_err <= nx_key_bus;
     mmu_fatal <= nx_fatal;
     wdog_budget <= nx_budget;
     cpl_valid_units <= nx_cpl;
@@ -285,6 +293,8 @@ module tb_rel;
     nx_scrub = 1'b0;
     nx_corrected = 1'b0;
     nx_twid_bus = 1'b0;
+    nx_dma_bus = 2'b00;
+    nx_key_bus = 1'b0;
     nx_cpl = 6'd0;
 
     // job_active drops when the context is killed, as in the context manager
@@ -715,6 +725,9 @@ module tb_rel;
       // events that are only counted
       if (spm_evt_corrected) count_event(`LMF_SRC_SPM);
       if (twid_bus_err) count_event(`LMF_SRC_KEY);
+      if (key_bus_err) count_event(`LMF_SRC_KEY);
+      if (dma_bus_err[0]) count_event(`LMF_SRC_DMA);
+      if (dma_bus_err[1]) count_event(`LMF_SRC_DMA);
       if (own_req_valid) begin
         if ((sq_req >= sq_tail) || (own_req_page != sq_page[sq_req%16]) || (x != sq_cycle[sq_req%16] + 1))
           fail($sformatf("owner lookup of page %0d not expected", own_req_page));
@@ -733,10 +746,8 @@ module tb_rel;
       for (i = 0; i < CPL_PORTS; i = i + 1) begin
         if (cpl_valid_units[i]) begin
           case (i)
-            P_DMA: if (cpl_status_units[i*3+:3] == `LMF_ST_BUSERR) count_event(`LMF_SRC_DMA);
-            P_KEY:
-            if ((cpl_status_units[i*3+:3] == `LMF_ST_BUSERR) || (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE))
-              count_event(`LMF_SRC_KEY);
+            P_DMA: ;
+            P_KEY: if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_KEY);
             P_NTT: begin
               if (cpl_status_units[i*3+:3] == `LMF_ST_RESIDUE) count_event(`LMF_SRC_NTT);
               if (cpl_status_units[i*3+:3] == `LMF_ST_TWIDDLE) count_event(`LMF_SRC_KEY);
@@ -1166,6 +1177,28 @@ module tb_rel;
     end
     reg_read(A_STATUS, word);
     if (word[5:0] != 6'd0) fail($sformatf("%0d entries left after the twiddle faults", word[5:0]));
+    read_counters();
+    clear_dead();
+    reset_counters();
+
+    // bursts answered with an error: read and write pulses of the data DMA in one cycle count
+    // twice, a key burst pulse counts beside a twiddle one, and completions with a bus error
+    // count nothing of their own
+    wait_idle(2000);
+    nx_dma_bus = 2'b11;
+    nx_key_bus = 1'b1;
+    nx_twid_bus = 1'b1;
+    tick(1);
+    @(negedge clk);
+    nx_dma_bus = 2'b01;
+    post_cpl(P_DMA, `LMF_ST_BUSERR);
+    post_cpl(P_KEY, `LMF_ST_BUSERR);
+    tick(8);
+    wait_idle(2000);
+    reg_read(A_COUNT + 4 * `LMF_SRC_DMA, word);
+    if (word != 32'd3) fail($sformatf("data DMA counter holds %0d after three error bursts", word));
+    reg_read(A_COUNT + 4 * `LMF_SRC_KEY, word);
+    if (word != 32'd2) fail($sformatf("streamer counter holds %0d after two error bursts", word));
     read_counters();
     clear_dead();
     reset_counters();
