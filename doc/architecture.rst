@@ -1865,8 +1865,27 @@ them, the chunks that hold an ID. A killed operation completes ``ST_ABORTED`` as
 it has left holds an ID, that is once nothing of it is left in the planner, the staging, the row
 drain or the scratchpad port. One the planner has already taken must also have been ended by the
 planner, because its translation requests carry the window tag. One the planner has not reached
-completes at once, and when the planner reaches it later it starts no translation walk. The entry
-then stays in the table, with no further completion, until its last burst has drained.
+completes at once, and when the planner reaches it later it starts no translation walk.
+
+The entry of a killed operation is freed in the cycle after its completion, once the planner has
+ended it, even with bursts still on the bus. Four killed loads whose reads memory holds therefore
+never keep the table full. The bursts left behind are tracked by the ID table alone:
+
+- In the cycle after the kill, the ID table marks every burst of the killed operation dead. It
+  keeps each burst's context, so dead bursts stay in ``ctx_bursts`` until they drain.
+- The entry is freed no earlier than the cycle after that, and a new operation takes it no earlier
+  than the cycle after the free. A beat looked up in the ID table before the burst was marked dead
+  pops while the entry still belongs to the killed operation.
+- Read data of a dead burst is dropped before the row buffer and never reaches the scratchpad. Its
+  buffer is freed at the burst's last beat.
+- The last beat, write response and error response of a dead burst change nothing in the operation
+  table, so an operation that reuses the entry never counts a dead burst's end or takes its error.
+- Write beats still owed for a dead store burst are sent with their buffered data and all strobes,
+  because the specification requires full strobes. An uncorrectable word found in such a beat is
+  sent as zero and raises no status.
+
+A burst still holds its AXI ID until it drains. A held read therefore keeps one of the 32 data IDs
+and one credit, and other operations continue on the rest.
 
 ``kill_ack`` is formed in a register from two conditions: every operation of ``kill_ctx`` has
 completed and no ring request of it waits for its address handshake. Bursts on the bus are not
@@ -1905,8 +1924,12 @@ Requests that meet
      - it is served, the acknowledge waits only for its address handshake, and ``ctx_bursts``
        stays high until its response has been passed on
    * - kill while memory holds reads of the context
-     - the load completes ``ST_ABORTED`` and the kill is acknowledged within a few cycles, other
-       contexts' operations proceed, and ``ctx_bursts`` falls after the last held beat
+     - the load completes ``ST_ABORTED`` and the kill is acknowledged within a few cycles, its entry
+       is freed, other contexts' operations proceed, and ``ctx_bursts`` falls after the last held
+       beat
+   * - held read of a killed load returns while a new operation holds the entry
+     - the beats are dropped, an error on them pulses ``bus_err`` and nothing else, and the new
+       operation is not affected
    * - reset with bursts in flight
      - all state is lost; the memory side must be reset too (interface specification, Reset)
 
@@ -2202,8 +2225,9 @@ A fill belongs to its slot, not to a context. It is neither counted against the 
 waited for, and it completes as long as some other context is still bound to it. A fill with no
 context left is abandoned as above.
 
-A killed KEY_LOAD completes ``ST_ABORTED`` once only its bursts on the bus are left, by the rule of
-the shared operation table (data DMA, Kill), and its entry stays until they drain. ``kill_ack`` is
+A killed KEY_LOAD completes ``ST_ABORTED`` once only its bursts on the bus are left, and its entry
+is freed while they drain, by the rules of the shared operation table and ID table (data DMA,
+Kill). Twiddle fills are not owned by an operation and are never marked dead. ``kill_ack`` is
 formed in a register. It is high when every operation of ``kill_ctx`` has completed and no twiddle
 request of the context is held. Key bursts still on the bus are shown in ``ctx_bursts`` until they
 drain, and are not waited for. The answer counts only while ``kill_valid`` is still high with the
@@ -3277,10 +3301,16 @@ Besides the reports in the table above, the counters take these events:
 
 - ``LMF_SRC_SPM``, every cycle with ``spm_evt_corrected``;
 - ``LMF_SRC_MAU`` to ``LMF_SRC_SCALE``, every completion of that unit with ``ST_RESIDUE``;
-- ``LMF_SRC_DMA``, every DMA completion with ``ST_BUSERR``;
-- ``LMF_SRC_KEY``, every key streamer completion with ``ST_BUSERR`` or ``ST_RESIDUE``, every NTT
-  completion with ``ST_TWIDDLE``, and every twiddle table burst answered with an error
-  (``twid_bus_err`` of the streamer, at the burst's last beat).
+- ``LMF_SRC_DMA``, every data burst answered with an error (``bus_err`` of the data DMA);
+- ``LMF_SRC_KEY``, every key burst answered with an error (``bus_err`` of the streamer), every key
+  streamer completion with ``ST_RESIDUE``, every NTT completion with ``ST_TWIDDLE``, and every
+  twiddle table burst answered with an error (``twid_bus_err`` of the streamer).
+
+The bus error pulses count bursts, not operations. A read burst counts once, at its last beat, if
+any of its beats carried SLVERR or DECERR. A write burst counts at its write response. Bursts of
+killed operations count too, although their data is discarded, because the counter charges the
+bus. A chunk that crosses a 4 KB boundary is two bursts and can count twice. Completions with
+``ST_BUSERR`` are not counted.
 
 We count residue failures from the completions rather than from the scoreboard. Its ``evt_retry``
 pulse does not say which unit failed, and its fault report covers only the second failure, so neither

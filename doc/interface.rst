@@ -377,16 +377,24 @@ The source index s is one of the ``LMF_SRC_*`` codes.
      - corrected words (one per cycle with a correction), uncorrectable words found by the scrubber
    * - 6
      - data DMA
-     - error responses on data bursts
+     - data bursts answered with SLVERR or DECERR
    * - 7
      - key and twiddle streamer
-     - error responses, uncorrectable buffer words
+     - key and twiddle bursts answered with SLVERR or DECERR, uncorrectable buffer words, key load
+       write-port check failures
    * - 8 to 11
      - MAU, NTT, permutation, scaling
      - residue and write-port check failures, first and second
    * - 12
      - reliability unit
      - watchdog expiries
+
+Sources 6 and 7 count one per burst answered with an error, not one per operation. A read burst
+counts once, whatever number of its beats carried the error, and a write burst counts by its write
+response. Bursts of a killed context count as well, although their data is discarded. Ring bursts
+(descriptors, parameter blocks, records) count on source 1. A load chunk that crosses a 4 KB
+boundary is two bursts. An operation with two failed bursts therefore adds two counts, and its
+context still faults once with one error log entry.
 
 A host abort is logged with source 0 and counted by no counter. A descriptor outside a job or a
 JOB_BEGIN inside one is logged and counted as source 1, like a bad JOB_BEGIN, and a source handle

@@ -608,8 +608,36 @@ it, filling the slot if its tag does not match.
      - ``CTX_W``
      - with ``tw_release_valid``, the context of that operation
 
-The streamer also pulses ``twid_bus_err`` (key to rel, 1 bit) at the last beat of every twiddle table
-burst answered with an error. The reliability unit counts it on ``LMF_SRC_KEY``.
+Both masters also report every burst answered with SLVERR or DECERR to the reliability unit, dead
+bursts of killed operations included. A read burst is reported once at its last beat, whatever
+number of its beats carried the error, and a write burst at its write response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``bus_err`` of the data DMA
+     - dma to rel
+     - 2
+     - pulse per bit: [0] a data read burst, [1] a data write burst, answered with an error; ring
+       bursts are not reported here. Counted on ``LMF_SRC_DMA``
+   * - ``bus_err`` of the streamer
+     - key to rel
+     - 1
+     - pulse, a key burst answered with an error. Counted on ``LMF_SRC_KEY``
+   * - ``twid_bus_err``
+     - key to rel
+     - 1
+     - pulse, a twiddle table burst answered with an error. Counted on ``LMF_SRC_KEY``
+
+Inside the data DMA and the streamer, the shared operation table (``lmf_dma_ops``) holds four
+operations and the ID table (``lmf_dma_ids``) one entry per AXI ID. A killed operation's entry is
+freed once it has completed, while its bursts still drain. Those bursts are marked dead in the ID
+table in the cycle after the kill, and from then on only the ID table tracks them. Their data is
+discarded and their ends and errors never reach the operation table.
 
 Ring traffic (``lmf_ctx_top`` and ``lmf_dma_top``). Descriptor fetches, parameter block fetches and
 completion records use the ring slots (AXI IDs ``RING_ID_BASE`` and up) and never a data slot.
@@ -832,8 +860,8 @@ sequenced by the reliability unit. It holds ``kill_valid`` and ``kill_ctx`` unti
    * - ``ctx_bursts``
      - dma and key to ctx
      - ``CTXS``
-     - level per context, an operation of the context not yet completed or a burst of it still on
-       the bus; the two units' vectors are ORed at the top
+     - level per context, an operation of the context not yet completed (operation table) or a
+       burst of it still on the bus (ID table); the two units' vectors are ORed at the top
 
 ``kill_valid`` is low two cycles after the first cycle in which every ``kill_ack`` is high, and
 ``kill_done`` is asserted in the first cycle in which it is low. Kills are started one at a time in the order the

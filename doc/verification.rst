@@ -3239,13 +3239,17 @@ to the unit's registers. They are proved along with the properties, so they add 
      - proved
      - below 1 s
    * - An ID is handed out only when nothing is owed on it. It stays busy exactly while read beats or
-       write responses are owed, and it is freed by the last of them.
+       write responses are owed, and it is freed by the last of them. A busy burst of an operation
+       is dead exactly when its operation has been seen killed since its allocation, the dead flag
+       given with a beat or response is that burst's, ``ctx_bursts`` shows exactly the contexts
+       with a busy burst of an operation, and the error flag of a read burst covers exactly the
+       beats of that burst.
      - ``lmf_dma_ids`` (DMA and streamer)
      - 8 IDs
      - smtbmc yices, k-induction
      - unbounded (depth 2)
      - proved
-     - 11 s
+     - 33 s
    * - ``kill_valid`` is low two cycles after the first cycle in which every ``kill_ack`` is high, and
        ``kill_done`` is asserted exactly in the first cycle it is low.
      - ``lmf_rel_kill``
@@ -3266,17 +3270,18 @@ to the unit's registers. They are proved along with the properties, so they add 
      - 266 s
    * - An operation completes once, when it is marked issued and none of its chunks is open, or,
        once killed, when every open chunk holds a burst on the bus and the planner has ended it or
-       never taken it. Its entry is freed only after it has completed and every chunk has finished.
-       A kill is acknowledged only when every operation of the context has completed, such an
-       operation completes as aborted, and ``ctx_bursts`` is high for every context with an
-       operation not completed or a burst on the bus.
+       never taken it. Its entry is freed only after it has completed and the planner has ended it,
+       with every chunk finished or, once killed, with only chunks on the bus left. A kill is
+       acknowledged only when every operation of the context has completed, such an operation
+       completes as aborted, and ``ctx_bursts`` is high for every context with an operation not
+       completed.
      - ``lmf_dma_ops`` (DMA and streamer)
      - 4 operations, 4 done sources and 2 bus end sources as in the DMA, 2 and 1 as in the streamer
        (``dma_drain``, ``key_drain``)
      - smtbmc yices, k-induction
      - unbounded (depth 2)
      - proved
-     - 8 s and 8 s
+     - 4 s and 3 s
    * - A waiting sweep step is passed by at most four bind or retire steps, and is taken in the first
        cycle after them in which the pipeline has room for a window step.
      - ``lmf_mmu_ctl``, queue outputs cut
@@ -3345,7 +3350,7 @@ The same rules run as concurrent SVA in the bound checkers:
      - ``rr_arb``, every test of a unit with an arbiter
    * - ``lmf_dma_ids_chk``
      - ``a_alloc_free``, ``a_r_busy``, ``a_b_busy``, ``a_r_last_frees``, ``a_b_last_frees``,
-       ``a_busy_by_alloc``, ``a_freed_by_end``
+       ``a_busy_by_alloc``, ``a_freed_by_end``, ``a_dead_marked``, ``a_dead_sticky``
      - ``dma``, ``dma_rate``, ``key``
    * - ``lmf_dma_ops_chk``
      - ``a_kill_ack``, ``a_finish_drained``, ``a_killed_aborted``, ``a_bus_within``,
