@@ -2581,8 +2581,8 @@ away, so no unit kind is starved.
 
 The chosen entry is loaded into the port's offer register, which drives ``iss_valid``, ``iss_tag``
 and ``iss_retry``. ``iss_uop`` is read from the window slot named by the offer register. The offer is
-held until the unit takes it. An entry that becomes ready at an edge is offered from the cycle after
-the next edge.
+held until the unit takes it, unless its context is killed (see Kill below). An entry that becomes
+ready at an edge is offered from the cycle after the next edge.
 
 An entry in the retry phase is ready only while it holds the reissue token, which passes round robin
 among the entries in the retry phase, one per cycle. At most one reissue is therefore picked per
@@ -2705,7 +2705,9 @@ While ``kill_valid`` names a context, the scoreboard:
 - drops the context's entries in the wait and retry phases at once, as done without commit;
 - lets entries in the bind phase finish their binding, then drops them;
 - lets an entry with an open reservation request take its answer, then drops it;
-- leaves entries in the offer and run phases to their units, which complete them ``ST_ABORTED``;
+- withdraws an offered entry that its unit does not take in that cycle, drops it as done without
+  commit, and lets the port load its next choice at the same edge;
+- leaves entries in the run phase to their units, which complete them ``ST_ABORTED``;
 - issues nothing of the context and takes no reservation for it;
 - takes every dispatch of the context from the cycle after the kill starts and drops it, with no
   slot, no binding, no retire pulse and no change to the context's entry count.
@@ -2734,7 +2736,9 @@ Events in one cycle
    * - kill of an entry waiting in the retry phase
      - dropped without commit and without a reissue
    * - kill of an entry whose reissue is already offered
-     - the offer is held until the unit takes it, and the unit completes it ``ST_ABORTED``
+     - the offer is withdrawn and the entry retires without commit and without a fault report
+   * - kill of an offered entry and ``iss_ready`` in one cycle
+     - the unit takes it and completes it ``ST_ABORTED``
    * - two completions of one context
      - both act in the same cycle. Each retires on its own pulse. If both fail, the fault of the
        lower port is reported and the other is dropped
@@ -2938,6 +2942,10 @@ dispatch is taken in the first cycle after reset.
    * - ``kill_full_window``
      - as ``full_window``, then the fifth context is killed with its LOAD offered. The kill is
        acknowledged within 8 cycles, the LOAD is dropped, and the 32 held entries stay
+   * - ``kill_offered_entry``
+     - the DMA unit takes nothing while a LOAD of one context sits in its offer register. The kill
+       of that context is acknowledged within 8 cycles, the LOAD retires without commit and without
+       an issue, and the port then offers another context's LOAD
    * - ``sb_cex_close_discard``, ``sb_cex_free_after_commit``, ``sb_cex_quota_waw``,
        ``sb_cex_quota_release``
      - the protocol model's counterexamples, described in its section above

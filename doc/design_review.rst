@@ -412,3 +412,12 @@ requirements and the documents only. Where the covering test has not landed or f
      - low
      - None yet. The tests hold it to 5,000 cycles.
      - ``top_abort_queue_head``, ``top_abort_queue_head_holder``.
+   * - R4-13
+     - Contexts 1 to 4 hold the data DMA's four operation entries with LOADs whose reads memory holds for
+       8,000 cycles, and context 5's STORE waits in the scoreboard's DMA offer register. An abort of
+       context 5 waits until the DMA takes the STORE, so this kill and every kill behind it wait for
+       other contexts' bursts.
+     - high
+     - The scoreboard withdraws an offer of a context under kill that its unit does not take, and the
+       issue port contract in the unit boundaries note allows it.
+     - ``kill_offered_entry`` of ``dv/unit/sb_directed``.

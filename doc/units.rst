@@ -283,6 +283,13 @@ Issue (``lmf_sb_top`` to each execution unit). The scoreboard has one issue port
      - ``ST_CLEAN``, ``ST_RESIDUE``, ``ST_UNCORR``, ``ST_BUSERR``, ``ST_ABORTED``, ``ST_ADDR`` or
        ``ST_TWIDDLE``
 
+An offer is held until the unit takes it, with one exception. While ``kill_valid`` names the offered
+context, the scoreboard withdraws the offer in any cycle in which ``iss_ready`` is low, because a unit
+busy with other contexts' work could otherwise hold the kill for thousands of cycles. A unit must
+therefore take an operation only in a cycle with both ``iss_valid`` and ``iss_ready`` high, and must
+not compute ``iss_ready`` from ``iss_valid``. Every unit does so, with ``iss_ready`` taken from a
+register.
+
 ``ST_RESIDUE`` and ``ST_TWIDDLE`` are the retryable statuses. A unit reports ``ST_RESIDUE`` for a
 residue check failure, a write-port recheck failure and an uncorrectable word in a key buffer half.
 The NTT unit reports ``ST_TWIDDLE`` for an uncorrectable word read from a twiddle slot. The first

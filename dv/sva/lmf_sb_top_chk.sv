@@ -32,6 +32,8 @@ module lmf_sb_top_chk (
     input logic          kill_valid,
     input logic [   3:0] kill_ctx,
     input logic          kill_ack,
+    input logic          kill_valid_reg,
+    input logic [   3:0] kill_ctx_reg,
     input logic          flt_valid,
     input logic [   7:0] flt_code,
     input logic [  31:0] slot_valid,
@@ -71,12 +73,20 @@ module lmf_sb_top_chk (
   genvar p;
   generate
     for (p = 0; p < PORTS; p++) begin : g_port
+      // Only an offer of the context under kill may be withdrawn.
+      wire withdrawable = kill_valid_reg && (iss_uop[p*356+:4] == kill_ctx_reg);
       a_iss_hold :
-      assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] && !iss_ready[p] |=>
-          iss_valid[p] && $stable(
+      assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] && !iss_ready[p] &&
+          !withdrawable |=> iss_valid[p] && $stable(
           {iss_uop[p*356+:356], iss_tag[p*5+:5], iss_retry[p]}
       ))
       else $error("issue %0d dropped or changed", p);
+      a_iss_withdraw :
+      assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] && !iss_ready[p] &&
+          withdrawable |=> !iss_valid[p] || (iss_tag[p*5+:5] != $past(
+          iss_tag[p*5+:5]
+      )))
+      else $error("issue %0d of a killed context not withdrawn", p);
     end
   endgenerate
 

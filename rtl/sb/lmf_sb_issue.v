@@ -11,6 +11,7 @@ module lmf_sb_issue (
     input wire [          `LMF_WINDOW*`LMF_CTXS-1:0] slot_ctx,   // one-hot context per entry
     input wire [        `LMF_WINDOW*`LMF_WINDOW-1:0] older,
     input wire [         `LMF_WINDOW*`LMF_UOP_W-1:0] slot_uop,
+    input wire [                    `LMF_WINDOW-1:0] killed,     // context under kill
 
     output reg  [`LMF_WINDOW-1:0] pick,      // entries leaving the wait or retry phase
     output reg  [`LMF_WINDOW-1:0] launch,    // entries taken by their unit
@@ -49,6 +50,7 @@ module lmf_sb_issue (
   reg                    evt_retry_reg;
 
   wire [      PORTS-1:0] port_free;
+  wire [      PORTS-1:0] withdraw;
   wire [      PORTS-1:0] want;
   wire [      PORTS-1:0] chosen_retry;
   wire [PORTS*SLOTS-1:0] choice;
@@ -95,7 +97,11 @@ module lmf_sb_issue (
         assign choice[p*SLOTS+i] = first[i] && |(ctx_grant & slot_ctx[i*CTXS+:CTXS]);
       end
 
-      assign port_free[p] = !offer_valid_reg[p] || iss_ready[p];
+      // An offer of a context under kill is withdrawn unless the unit takes it in this cycle,
+      // because a unit held by other contexts' work would otherwise hold the kill for as long.
+      assign withdraw[p] = offer_valid_reg[p] && !iss_ready[p] &&
+          (|(offer_slot_reg[p*SLOTS+:SLOTS] & killed));
+      assign port_free[p] = !offer_valid_reg[p] || iss_ready[p] || withdraw[p];
       assign want[p] = port_free[p] && (|request);
       assign chosen_retry[p] = |(choice[p*SLOTS+:SLOTS] & retry);
     end
@@ -147,7 +153,7 @@ module lmf_sb_issue (
           offer_valid_reg[q]             <= 1'b1;
           offer_slot_reg[q*SLOTS+:SLOTS] <= choice[q*SLOTS+:SLOTS];
           offer_retry_reg[q]             <= chosen_retry[q];
-        end else if (iss_ready[q]) begin
+        end else if (iss_ready[q] || withdraw[q]) begin
           offer_valid_reg[q] <= 1'b0;
         end
       end

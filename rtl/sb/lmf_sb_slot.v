@@ -101,8 +101,9 @@ module lmf_sb_slot (
   assign control_done = (phase_reg == PH_WAIT) && control && dep_clear && !blocked;
 
   // An entry with an open reservation request stays until the answer, which is matched by order.
-  assign drop = killed && ((phase_reg == PH_WAIT) || (phase_reg == PH_RETRY)) &&
-      (rsv_reg != RSV_OPEN);
+  // An offered entry that its unit does not take in this cycle is withdrawn by the issue stage.
+  assign drop = killed && ((((phase_reg == PH_WAIT) || (phase_reg == PH_RETRY)) &&
+      (rsv_reg != RSV_OPEN)) || ((phase_reg == PH_PICK) && !launch));
 
   // PHASE
   always @* begin
@@ -123,7 +124,14 @@ module lmf_sb_slot (
           phase_next = PH_PICK;
         end
       end
-      PH_PICK: if (launch) phase_next = PH_RUN;
+      PH_PICK: begin
+        if (launch) begin
+          phase_next = PH_RUN;
+        end else if (drop) begin
+          phase_next  = PH_DONE;
+          commit_next = 1'b0;
+        end
+      end
       PH_RUN: begin
         if (cpl_hit) begin
           if (killed) begin

@@ -640,6 +640,7 @@ module lmf_sb_top (
       .slot_ctx (slot_ctx_hot),
       .older    (older),
       .slot_uop (slot_uop),
+      .killed   (slot_killed),
       .pick     (pick),
       .launch   (launch),
       .evt_retry(evt_retry),

@@ -392,7 +392,8 @@ module tb_sb_directed;
       u_bench.s_bind_param[f] = 1;
       go;
       finish_test;
-      check(u_bench.c_last_code[6] == `LMF_FAULT_UNMAPPED, "unmapped source without its own fault code");
+      check(u_bench.c_last_code[6] == `LMF_FAULT_UNMAPPED,
+            "unmapped source without its own fault code");
       check(u_bench.c_last_code[7] == `LMF_FAULT_PARAM, "no parameter fault");
       check(u_bench.s_state[b] == 4, "entry not failed at binding");
       check(u_bench.s_state[f] == 4, "mismatched entry not failed at binding");
@@ -727,6 +728,44 @@ module tb_sb_directed;
     end
   endtask
 
+  // The DMA unit takes nothing while a LOAD of context 4 sits in its offer register. The kill of 4
+  // withdraws the offer and is acknowledged at once, and the port then offers context 0's LOAD.
+  task automatic kill_offered_entry;
+    begin
+      setup("kill_offered_entry");
+      u_bench.unit_hold[DMA] = 1;
+      u_bench.add_begin(4, 32, job);
+      u_bench.add_op(4, `LMF_OP_LOAD, 0, 10, 1, 0, 0, 0, a);
+      u_bench.add_op(4, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, b);
+      go;
+      repeat (20) @(posedge clk);
+      u_bench.add_begin(0, 32, job);
+      u_bench.add_op(0, `LMF_OP_LOAD, 0, 10, 1, 0, 0, 0, c);
+      u_bench.add_op(0, `LMF_OP_LOAD, 0, 10, 2, 0, 0, 0, d);
+      u_bench.add_op(0, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, e);
+      repeat (20) @(posedge clk);
+      check(u_bench.iss_valid[DMA] && (`LMF_UOP_CTX(u_bench.iss_uop[DMA*`LMF_UOP_W+:`LMF_UOP_W])
+            == 4), "LOAD of context 4 not offered");
+      u_bench.kill_at[4] = u_bench.cycle + 1;
+      limit = 0;
+      while ((u_bench.c_kills[4] == 0) && (limit < 40)) begin
+        @(posedge clk);
+        limit = limit + 1;
+      end
+      check(u_bench.c_ack_cycle[4] >= 0, "kill held by an offer that the unit does not take");
+      check(u_bench.c_ack_cycle[4] - u_bench.c_kill_cycle[4] <= 8, "kill acknowledged late");
+      check(u_bench.s_issue_cycle[a] < 0, "withdrawn LOAD reached the unit");
+      check(u_bench.s_ret_cycle[a] >= 0 && u_bench.s_commit[a] == 0, "withdrawn LOAD not dropped");
+      repeat (4) @(posedge clk);
+      check(u_bench.iss_valid[DMA] && (`LMF_UOP_CTX(u_bench.iss_uop[DMA*`LMF_UOP_W+:`LMF_UOP_W])
+            == 0), "LOAD of context 0 not offered after the kill");
+      u_bench.unit_hold[DMA] = 0;
+      finish_test;
+      check(u_bench.c_jobs_done[0] == 1, "other context did not finish");
+      check(u_bench.s_commit[c] == 1 && u_bench.s_commit[d] == 1, "other context lost a commit");
+    end
+  endtask
+
   // =====================================================================
   // PROTOCOL MODEL COUNTEREXAMPLES
   // =====================================================================
@@ -859,6 +898,7 @@ module tb_sb_directed;
     dispatch_meets_retire;
     full_window;
     kill_full_window;
+    kill_offered_entry;
     sb_cex_close_discard;
     sb_cex_free_after_commit;
     sb_cex_quota_waw;
