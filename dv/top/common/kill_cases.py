@@ -787,14 +787,16 @@ def mixed_causes_case(outdir, held_cycles, error_cycles, budget, abort_delay, ch
     bench.poll(ctxs[erred].reg("CTX_STATUS"), 0xFF07, status(KILL, fault_data), 20000)
     bench.write(b.IRQ_MASK, 0)
     bench.line("mark 3 write")
-    bench.poll(ctxs[timed].reg("CTX_STATUS"), 0xFF07, status(KILL, FAULT_WATCHDOG), 20000)
+    # The state reads KILL from the expiry, and the code only from the start of the context's own
+    # kill, which waits behind the SLVERR's, so the code is read after the aborts.
+    bench.poll(ctxs[timed].reg("CTX_STATUS"), 0x7, KILL, 20000)
     bench.write(b.IRQ_MASK, 0)
     bench.line("mark 8 write")
     bench.wait(abort_delay)
     for index in aborted:
         bench.write(ctxs[index].reg("ABORT"), 1)
     bench.line("mark 5 write")
-    bench.read(ctxs[timed].reg("CTX_STATUS"), status(KILL, FAULT_WATCHDOG), 0xFF07)
+    bench.poll(ctxs[timed].reg("CTX_STATUS"), 0xFF07, status(KILL, FAULT_WATCHDOG), 20000)
 
     # FAULTS SEEN
     # The context reads KILL from the cycle after its expiry, which comes at most the budget after
