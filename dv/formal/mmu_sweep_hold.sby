@@ -10,8 +10,8 @@ read_slang -D FORMAL -I . lmf_secded_enc.v lmf_secded_dec.v fakeregfile_128x64.v
 hierarchy -top lmf_mmu_sweep_hold_formal
 # The queue outputs are free values, so the proof holds whatever the release engine and the
 # pipeline behind stage 0 do.
-select -assert-count 3 w:u_ctl.relq_count w:u_ctl.decq_count w:u_ctl.decq_valid
-cutpoint w:u_ctl.relq_count w:u_ctl.decq_count w:u_ctl.decq_valid
+select -assert-count 4 w:u_ctl.relq_count w:u_ctl.decq_count w:u_ctl.decq_valid w:u_ctl.sweepq_valid
+cutpoint w:u_ctl.relq_count w:u_ctl.decq_count w:u_ctl.decq_valid w:u_ctl.sweepq_valid
 prep -top lmf_mmu_sweep_hold_formal
 
 [files]

@@ -1,4 +1,4 @@
-// Step issue of the memory manager's control pipeline under free step requests.
+// Release-lane step issue of the memory manager's control pipeline under free step requests.
 `include "lmf_defs.vh"
 `include "lmf_mmu_defs.vh"
 
@@ -16,7 +16,9 @@ module lmf_mmu_sweep_hold_formal (
 
   localparam SWEEP_HOLD = 4;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   wire bind_step_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire ret_step_ready;
   wire sweep_step_ready;
 
@@ -79,10 +81,11 @@ module lmf_mmu_sweep_hold_formal (
   always @* if (live && sweep_held) assume (sweep_step_valid);
 
   // PROPERTIES
-  // A waiting sweep step is passed by at most SWEEP_HOLD window steps, and goes in the first cycle
-  // after them in which the window could take a step.
+  // A waiting sweep step is passed by at most SWEEP_HOLD retire steps, and goes in the first cycle
+  // after them in which the release lane could take a retire step. Bind steps go in their own lane
+  // and do not count.
   wire      sweep_wait = sweep_step_valid && !sweep_step_ready;
-  wire      window_take = ret_step_ready || bind_step_ready;
+  wire      window_take = ret_step_ready;
   reg [3:0] passed;
 
   always @(posedge clk) begin

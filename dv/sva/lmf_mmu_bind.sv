@@ -100,30 +100,50 @@ bind lmf_mmu_pool lmf_mmu_pool_chk #(
     .rel_queued(relq_count)
 );
 
-bind lmf_mmu_ctl lmf_mmu_ctl_chk u_lmf_mmu_ctl_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .relq_push (relq_push_valid),
-    .relq_count(relq_count),
-    .decq_push (decq_push),
-    .decq_count(decq_count),
-    .init_busy (init_busy_reg),
-    .step_taken(take_dec || take_sweep || take_ret || take_bind),
-    .sweep_wait(sweep_step_valid && !take_sweep),
-    .sweep_take(take_sweep),
-    .window_take(take_ret || take_bind),
-    .window_room(window_room)
+bind lmf_mmu_ctl lmf_mmu_ctl_chk #(
+    .CTX_W(CTX_W)
+) u_lmf_mmu_ctl_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .relq_push   (relq_push_valid),
+    .relq_count  (relq_count),
+    .decq_push   (decq_push),
+    .decq_count  (decq_count),
+    .sweepq_push (sweepq_push),
+    .sweepq_count(unused_sweepq_count),
+    .init_busy   (init_busy_reg),
+    .step_taken  (take_dec || take_sweep || take_ret || take_bind),
+    .sweep_wait  (sweep_step_valid && !take_sweep),
+    .sweep_take  (take_sweep),
+    .window_take (take_ret),
+    .window_room (window_room),
+    .b_s0_valid  (b_s0_valid_reg),
+    .b_s0_ctx    (b_s0_ctx),
+    .b_s1_valid  (b_s1_valid_reg),
+    .b_s1_ctx    (b_s1_ctx),
+    .r_s0_sweep  (r_s0_latest_read),
+    .r_s0_ctx    (r_s0_ctx),
+    .r_s1_sweep  (r_s1_latest_read_reg),
+    .r_s1_ctx    (r_s1_ctx)
 );
 
 bind lmf_mmu_ref lmf_mmu_ref_chk #(
-    .REF_W(REF_W)
+    .REF_W   (REF_W),
+    .VER_W   (VER_W),
+    .VERSIONS(VERSIONS)
 ) u_lmf_mmu_ref_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .s2_valid(s2_valid_reg),
-    .s2_kind (s2_kind_reg),
-    .ref_bad (ref_bad),
-    .ref_old (ref_old)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .b_valid  (b_s2_valid_reg),
+    .b_set    (b_s2_set_reg),
+    .b_bad    (b_bad),
+    .b_version(b_s2_version_reg),
+    .b_value  (b_s2_value_reg),
+    .r_valid  (r_s2_valid_reg),
+    .r_two    (r_s2_two_reg),
+    .r_bad    (r_bad),
+    .r_version(r_s2_version_reg),
+    .r_release(release_now)
 );
 
 bind lmf_mmu_rsv lmf_mmu_rsv_chk #(

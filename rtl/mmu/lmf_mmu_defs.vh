@@ -7,7 +7,7 @@
 // =====================================================================
 // CONTROL PIPELINE STEPS
 // =====================================================================
-`define LMF_MMU_CTL_STAGES   4      // steps in flight in the control pipeline
+`define LMF_MMU_CTL_STAGES   6      // bind-lane and release-lane stages reported to reservations
 `define LMF_MMU_KIND_W       3
 `define LMF_MMU_B_SRC        3'd0   // bind one source limb
 `define LMF_MMU_B_DST        3'd1   // bind one destination limb

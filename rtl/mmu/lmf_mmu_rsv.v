@@ -50,17 +50,17 @@ module lmf_mmu_rsv #(
     input wire [     `LMF_CTX_W-1:0] vdone_ctx,
 
     // releases still under way
-    input wire [                     `LMF_MMU_CTL_STAGES-1:0] stage_busy,
+    input wire [           `LMF_MMU_CTL_STAGES-1:0] stage_busy,
     input wire [`LMF_MMU_CTL_STAGES*`LMF_CTX_W-1:0] stage_ctx,
-    input wire                    decq_push_valid,
-    input wire [  `LMF_CTX_W-1:0] decq_push_ctx,
-    input wire                    decq_pop_valid,
-    input wire [  `LMF_CTX_W-1:0] decq_pop_ctx,
-    input wire                    relq_push_valid,
-    input wire [  `LMF_CTX_W-1:0] relq_push_ctx,
-    input wire                    prel_valid,
-    input wire [  `LMF_CTX_W-1:0] prel_ctx,
-    input wire [             2:0] prel_last,
+    input wire [                               1:0] decq_push_valid,
+    input wire [                  2*`LMF_CTX_W-1:0] decq_push_ctx,
+    input wire                                      decq_pop_valid,
+    input wire [                    `LMF_CTX_W-1:0] decq_pop_ctx,
+    input wire                                      relq_push_valid,
+    input wire [                    `LMF_CTX_W-1:0] relq_push_ctx,
+    input wire                                      prel_valid,
+    input wire [                    `LMF_CTX_W-1:0] prel_ctx,
+    input wire [                               2:0] prel_last,
 
     // closing contexts
     input wire [ `LMF_CTXS-1:0] closing,
@@ -81,7 +81,7 @@ module lmf_mmu_rsv #(
   localparam COUNT_W = 13;  // up to PAGES
   localparam VCOUNT_W = `LMF_MMU_VER_W + 1;
   localparam SLOTS = `LMF_WINDOW;
-  localparam DEC_W = 4;  // deferred drops, at most 8
+  localparam DEC_W = 4;  // deferred drops, at most 12 in two queues
   localparam POOL_W = 6;  // pages in the pool's release queue, at most 32
   localparam integer PAGES_INDEX = PAGES;
   localparam [COUNT_W-1:0] PAGES_COUNT = PAGES_INDEX[COUNT_W-1:0];
@@ -332,7 +332,8 @@ module lmf_mmu_rsv #(
     if (relq_push_valid) in_pipe[relq_push_ctx] = 1'b1;
     for (c = 0; c < CTXS; c = c + 1) begin
       dec_pend_next[c*DEC_W+:DEC_W] = dec_pend_reg[c*DEC_W+:DEC_W] +
-          ((decq_push_valid && (decq_push_ctx == c[CTX_W-1:0])) ? {{(DEC_W - 1) {1'b0}}, 1'b1} : {DEC_W{1'b0}}) -
+          ((decq_push_valid[0] && (decq_push_ctx[0+:CTX_W] == c[CTX_W-1:0])) ? {{(DEC_W - 1) {1'b0}}, 1'b1} : {DEC_W{1'b0}}) +
+          ((decq_push_valid[1] && (decq_push_ctx[CTX_W+:CTX_W] == c[CTX_W-1:0])) ? {{(DEC_W - 1) {1'b0}}, 1'b1} : {DEC_W{1'b0}}) -
           ((decq_pop_valid && (decq_pop_ctx == c[CTX_W-1:0])) ? {{(DEC_W - 1) {1'b0}}, 1'b1} : {DEC_W{1'b0}});
       rel_pend_next[c*VCOUNT_W+:VCOUNT_W] = rel_pend_reg[c*VCOUNT_W+:VCOUNT_W] +
           ((relq_push_valid && (relq_push_ctx == c[CTX_W-1:0])) ? {{(VCOUNT_W - 1) {1'b0}}, 1'b1} : {VCOUNT_W{1'b0}}) -

@@ -383,8 +383,8 @@ module lmf_mmu_top #(
   wire [  VER_W-1:0] relq_version;
   wire [      `LMF_MMU_CTL_STAGES-1:0] ctl_busy;
   wire [`LMF_MMU_CTL_STAGES*CTX_W-1:0] ctl_stage_ctx;
-  wire               decq_push_valid;
-  wire [  CTX_W-1:0] decq_push_ctx;
+  wire [        1:0] decq_push_valid;
+  wire [2*CTX_W-1:0] decq_push_ctx;
   wire               decq_pop_valid;
   wire [  CTX_W-1:0] decq_pop_ctx;
   wire               relq_push_valid;

@@ -164,6 +164,30 @@ module tb_mmu_cex_latest_bypass;
     end
   endtask
 
+  // two binds on consecutive handshakes, so that their steps follow one another in the bind lane
+  task automatic do_bind_pair(input [`LMF_UOP_W-1:0] uop);
+    integer results;
+    begin
+      bind_valid <= 1'b1;
+      bind_tag <= 0;
+      bind_uop <= uop;
+      @(posedge clk);
+      while (!bind_ready) @(posedge clk);
+      bind_tag <= 1;
+      @(posedge clk);
+      while (!bind_ready) @(posedge clk);
+      bind_valid <= 1'b0;
+      results = 0;
+      while (results < 2) begin
+        @(posedge clk);
+        if (bound_valid) begin
+          check(!bind_err, "bind refused");
+          results = results + 1;
+        end
+      end
+    end
+  endtask
+
   task automatic do_rsv(input integer tag, output integer fit);
     begin
       rsv_req_valid <= 1'b1;
@@ -306,9 +330,10 @@ module tb_mmu_cex_latest_bypass;
   // order 2: two writers bound on consecutive handshakes, committed later.
   integer fit, page_old, page_new, owned;
 
-  task automatic older_writer;
+  task automatic older_writer(input integer paired);
     begin
-      do_bind(0, make_uop(CTX, OP_LOAD, 0, LOGN, HANDLE_A, 0));
+      if (paired) do_bind_pair(make_uop(CTX, OP_LOAD, 0, LOGN, HANDLE_A, 0));
+      else do_bind(0, make_uop(CTX, OP_LOAD, 0, LOGN, HANDLE_A, 0));
       do_rsv(0, fit);
       check(fit, "older writer does not fit");
       do_xlt(0, 0, OPND_DST, 0, 0, page_old);
@@ -326,7 +351,7 @@ module tb_mmu_cex_latest_bypass;
 
   task automatic scenario(input integer order);
     begin
-      older_writer;
+      older_writer(order == 2);
       case (order)
         0: begin
           fork
@@ -344,7 +369,6 @@ module tb_mmu_cex_latest_bypass;
           join
         end
         default: begin
-          do_bind(1, make_uop(CTX, OP_LOAD, 0, LOGN, HANDLE_A, 0));
         end
       endcase
       younger_writer;
