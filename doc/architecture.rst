@@ -2451,20 +2451,45 @@ context with the code in ``bind_err_code``. Every other entry gets exactly one r
 
 The memory manager's bind stepper holds one micro-operation that it is stepping and up to four more
 in a queue behind the port, and ``bind_ready`` is high while the queue has room. The queue keeps
-dispatch going while bind steps wait for other steps of the control pipeline, such as the sweep of a
-killed context, which takes turns with bind and retire steps. It starts the next micro-operation in
+dispatch going while bind steps wait for room in the deferred drop queue. It starts the next micro-operation in
 the cycle in which the current one sends its last step, or at once when it holds nothing. A
 micro-operation with nothing to bind spends one cycle in the stepper. Each step carries a marker
 through the two cycles to its result at stage 1 of the control pipeline, where the errors of one
 micro-operation are gathered. The slot record is marked bound one cycle after the last result,
 together with the bind table copy of the translation ports, and ``bound_valid`` follows one cycle
 later. A source step that reads a handle in the cycle after the previous micro-operation wrote it
-takes the written row from the handle table's forwarding register, so back-to-back binds of one
+takes the written word from the bind lane's forwarding register, so back-to-back binds of one
 handle see the same versions as binds one at a time. The retire stepper likewise loads the next
 retire in the cycle in which the current one sends its last step, so retires with nothing to drop
 leave at one per cycle. The ``mmu`` unit test checks both rates with 96 NOPs of 8 contexts over the
 32 tags, each retired as its result returns, and with 8 contexts that each load four limbs and add
 them to themselves in the next micro-operation, which must find the loaded versions.
+
+The control pipeline runs two lanes side by side, each with a read stage and an update stage in
+front of two reference count stages:
+
+- The bind lane takes the bind steps (``B_SRC``, ``B_DST``, ``B_SCR``). It reads and writes the
+  latest word of the handle table, writes the bind table and raises or sets reference counts.
+- The release lane takes deferred drops first, then sweep steps and retire steps (``R_SRC``,
+  ``R_DST``, ``R_SCR``) in turns. It reads the bind table, reads and writes the committed word, and
+  lowers reference counts. A sweep step also reads and clears the latest word.
+
+The handle table keeps the latest and committed words in separate RAMs per context bank, so each
+lane has its own ports. A sweep step uses the latest bank of a context whose bind steps have all
+left the bind lane, and the context takes no bind step until the sweep ends, so the lanes never
+meet in one bank. Each lane forwards its own last handle write.
+
+A reference count is kept as an up count, written by the bind lane, and a down count, written by the
+release lane, and the count is their difference modulo 256. The release lane reads a copy of the up
+count and forwards the bind lane's stage-2 result and its two pending writes. A bind-lane operation
+counts as issued before the release-lane operation beside it. The bind lane never lowers a count,
+so the version that a destination bind replaces, or that a FREE unmaps, goes to the deferred drop
+queue, and only the release lane releases versions. An increment always comes from a source bind
+that reads the latest mapping, and that mapping's own reference is dropped only through the
+deferred drop queue or the sweep, at least four cycles later, so no version is released ahead of an
+increment bound to it. A release writes the down count to zero and the next SET writes the up count.
+The down counts are banked 16 ways by version and cleared with the handle table after reset,
+because a version handed out for the first time has never been released.
 
 Each entry then passes through these phases:
 

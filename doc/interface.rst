@@ -1835,13 +1835,14 @@ binding rates are:
 - with limbs, one limb step per cycle. The first step of a micro-operation follows the last step of
   the one before it in the next cycle.
 
-Binds share a pipeline of the memory manager that takes one step per cycle with retires, deferred
-drops and the unmapping of a closing context. A retire takes one step per limb, and a destination
-limb that replaces a mapped version takes one more to drop the old version. These steps go ahead of
-bind steps and count in the rate above. A steady stream of micro-operations with limbs therefore binds
-one micro-operation per its bind steps, retire steps and replaced destinations together, for example
-one every 3 cycles for one-limb LOADs over mapped handles and one every 7 cycles for one-limb ADDs
-whose destination is mapped.
+The memory manager's control pipeline has two lanes that each take one step per cycle. Bind steps
+go in the bind lane. Retires, deferred drops and the unmapping of a closing context share the
+release lane. A retire takes one step per limb, a destination limb that replaces a mapped version
+takes one more to drop the old version, and so does a FREE of a mapped handle. A steady stream of
+micro-operations with limbs therefore binds one micro-operation per the larger of its bind steps and
+its release steps, for example one per cycle for FREEs of unmapped handles, one every 2 cycles for
+one-limb LOADs over mapped handles and one every 4 cycles for one-limb ADDs whose destination is
+mapped.
 
 A host access to a store line takes the store's port in its cycle, and the pick waits one cycle.
 

@@ -341,6 +341,8 @@ stepper, the retire stepper and the sweep engine each break their work into
 steps, one per operand limb, and every step passes through a four-stage control
 pipeline. ``dv/murphi/mmu_ctl_pipeline.m`` models that pipeline cycle by cycle,
 with the scoreboard, units and release engine of the pipeline model around it.
+The model has one lane, which takes one step per cycle, while the RTL runs a bind lane and a
+release lane side by side.
 
 .. list-table:: Control pipeline stages
    :header-rows: 1

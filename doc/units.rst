@@ -372,7 +372,7 @@ The scoreboard may send the next entry in the cycle after a transfer, before the
 and must not ask for pages, issue or retire an entry before its ``bound_valid``. With nothing to bind
 an entry is taken in every cycle. With limbs the memory manager sends one control step per limb per
 cycle, and the next entry's first step follows the last step of the one before. ``bound_valid``
-comes 4 cycles after the last step is taken by the control pipeline, and 5 cycles after the entry
+comes 4 cycles after the last step is taken by the control pipeline's bind lane, and 5 cycles after the entry
 is taken when it has nothing to bind.
 
 At ``ret_valid`` the memory manager drops every reference that the entry held (sources, scratch and the
@@ -841,12 +841,13 @@ faults arrived, so a faulted context waits behind at most 15 other kills, none o
 memory. The context manager writes the fault record after ``kill_done`` and once the context's bit of
 ``ctx_bursts`` is low.
 
-The memory manager sweeps a killed context one handle per step of its control pipeline, 256 steps in
-all. A job release sweep that is already running finishes first, so a kill waits behind at most one
+The memory manager sweeps a killed context one handle per step of its control pipeline's release
+lane, 256 steps in all. A job release sweep that is already running finishes first, so a kill waits behind at most one
 other sweep. A sweep step waits while more than two versions queue for release, because a full
-release queue would stop the binds and retires of every context. The wait is bounded. Once four bind
-or retire steps of other contexts have been taken past a waiting sweep step, the sweep step is taken
-in the first cycle in which the pipeline has room for a window step. The memory manager asserts
+release queue would stop the retires of every context. The wait is bounded. Once four retire steps
+of other contexts have been taken past a waiting sweep step, the sweep step is taken in the first
+cycle in which the release lane has room for a retire step. Bind steps of other contexts go on
+beside the sweep in the bind lane. The memory manager asserts
 ``kill_ack`` two cycles after the last sweep step is taken, or one cycle after the context becomes
 clean (no version, page, charge or reservation left, and every retire of the context applied, so no
 slot record of it is open) if that is later.

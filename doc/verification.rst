@@ -3277,8 +3277,8 @@ to the unit's registers. They are proved along with the properties, so they add 
      - unbounded (depth 2)
      - proved
      - 8 s and 8 s
-   * - A waiting sweep step is passed by at most four bind or retire steps, and is taken in the first
-       cycle after them in which the pipeline has room for a window step.
+   * - A waiting sweep step is passed by at most four retire steps, and is taken in the first cycle
+       after them in which the release lane has room for a retire step.
      - ``lmf_mmu_ctl``, queue outputs cut
      - 64 versions
      - abc pdr
