@@ -8,7 +8,10 @@ that covers it. A later reading of the plan and the requirements added the rows 
 marked R3 came from a reading of the landed block and from its top-level tests and fault campaign, not
 from an independent review. The rows marked R4 came from an independent review of the kill that no
 longer waits for bursts and of the binding port that takes one micro-operation per cycle, given the
-requirements and the documents only. Where the covering test has not landed or fails, the row says so.
+requirements and the documents only. The rows marked R5 came from an independent review of three plans,
+given the requirements, the documents and the plans only: the memory manager's two lanes, kill
+acknowledges that wait for no other context, and the DMA tables and error counts under a kill. Where
+the covering test has not landed or fails, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -351,8 +354,9 @@ requirements and the documents only. Where the covering test has not landed or f
        dispatch holds the scoreboard's kill acknowledge until a slot frees, so this kill and every
        kill behind it wait for another context's bursts.
      - high
-     - None yet. Listed in the known issues.
-     - ``top_kill_full_window`` (fails).
+     - The scoreboard takes and drops a dispatch of a context under kill, and the expander marks a
+       killed context's micro-operation in its output buffer stale.
+     - ``top_kill_full_window``, ``kill_full_window`` of ``dv/unit/sb_directed``, ``dv/unit/cmd``.
    * - R4-4
      - Faulted contexts waiting for their kill keep their window credit and their sequencers keep
        expanding, so four contexts faulting together can take most of the window while the live
@@ -365,8 +369,10 @@ requirements and the documents only. Where the covering test has not landed or f
        LOADs with reads held by memory fill the data DMA's table and stop every other context's LOAD
        and STORE. Held ring bursts of killed contexts can likewise hold all four ring slots.
      - high
-     - None yet. Listed in the known issues.
-     - ``top_kill_held_loads_live`` (fails) for the data DMA. The ring slots are not tested.
+     - A killed operation's entry is freed while its bursts drain, and the ID table marks those bursts
+       dead. The ring slots are not changed, because each is its own AXI ID and a new burst would
+       wait behind the dead one. Listed in the known issues.
+     - ``top_kill_held_loads_live``, ``dv/unit/dma``, ``dv/unit/key``. The ring slots are not tested.
    * - R4-6
      - FAULT_CLEAR written while the context still drains: the reliability unit releases the context at the
        write while the context manager ignores it, and a late error response of the dead job then
@@ -404,8 +410,10 @@ requirements and the documents only. Where the covering test has not landed or f
        killed LOAD is not counted and two failed bursts of one LOAD count once, while twiddle fills
        are counted per burst.
      - low
-     - None yet. Listed in the known issues.
-     - ``top_twiddle_slverr`` for the twiddle count only.
+     - The data DMA and the streamer pulse once per burst answered with an error, dead bursts included,
+       and the reliability unit counts the pulses.
+     - ``top_count_data_slverr``, ``top_count_key_slverr``, ``top_count_held_abort``,
+       ``top_twiddle_slverr``.
    * - R4-12
      - No bound is given for the fault record of a context with nothing to drain, so a late record cannot
        fail a test written from the specification.
@@ -421,3 +429,76 @@ requirements and the documents only. Where the covering test has not landed or f
      - The scoreboard withdraws an offer of a context under kill that its unit does not take, and the
        issue port contract in the unit boundaries note allows it.
      - ``kill_offered_entry`` of ``dv/unit/sb_directed``.
+   * - R5-1
+     - The memory manager's two lanes keep an up count and a down count per version. A version number
+       handed out for the first time after a reset reads a down word that was never written.
+     - high
+     - The down count is banked and cleared with the handle table after reset.
+     - ``dv/unit/mmu`` tests, checker ``lmf_mmu_ref_chk`` replaying both lanes.
+   * - R5-2
+     - A sweep step of a context reads the latest word in the cycle in which the context's last bind
+       step writes it, and the latest RAM and the deferred-drop queue get two writers in one cycle.
+     - high
+     - The sweep starts only after the context's last bind step has left the bind lane, sweep drops have
+       a queue of their own, and each lane has its own forward register.
+     - Checker assertion that a sweep step never meets a bind step of its own context. No directed case.
+   * - R5-3
+     - A completion record write of an earlier job is in flight when its context is killed. Freeing its
+       ring slot at the kill would lose the write response or the record.
+     - high
+     - Ring slots are not freed at a kill, and the context manager still writes a queued record.
+     - Not tested.
+   * - R5-4
+     - A killed context's entry in a scoreboard offer register waits for a unit that is busy with other
+       contexts' held bursts. The same case as R4-13.
+     - high
+     - See R4-13.
+     - ``kill_offered_entry`` of ``dv/unit/sb_directed``.
+   * - R5-5
+     - A bind fails after some of its steps are taken, and the two-lane plan gave no undo path for the
+       references already taken. The same case as R4-1.
+     - high
+     - None beyond R4-1. Listed in the known issues.
+     - As R4-1.
+   * - R5-6
+     - An operation stopped by an error response keeps its table entry until its held bursts return, so
+       four such operations stop the other contexts' transfers.
+     - medium
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R5-7
+     - Kills still run one at a time, and deferred drops go ahead of the sweep, so seven contexts faulting
+       together beside contexts that FREE mapped handles could pass 5,000 cycles (arithmetic).
+     - high
+     - None yet. Listed in the known issues with R4-2.
+     - ``top_kill_mixed_causes`` (five faults, 873 cycles).
+   * - R5-8
+     - The fault record of a context with no bursts needs a ring slot, and live contexts' held reads can
+       hold all four ring slots.
+     - medium
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R5-9
+     - A ring slot whose ID still carries a dead read is given to a new request while clean slots are free.
+     - medium
+     - Slots whose ID still carries a dead burst are skipped when a free slot is picked.
+     - Not tested.
+   * - R5-10
+     - A twiddle slot in DROP waits for its dead fill, and the streamer holds one table request at a time.
+     - medium
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R5-11
+     - Dead store bursts sent with zero strobes would break the interface specification, which has all
+       strobes set.
+     - medium
+     - Dead store beats go out with their buffered data and full strobes, which leaves every host word
+       with its old contents or the job's right result.
+     - Not tested directly. ``top_contain_data_write`` covers a store of a faulted context.
+   * - R5-12
+     - Error counting per burst: a chunk split at 4 KB is two bursts on one ID, a read's and a write's
+       error can end in one cycle, and twiddle bursts could be counted twice.
+     - low
+     - The error flag is kept per burst, the data DMA pulses reads and writes on two bits, and the
+       streamer pulses key bursts only, beside ``twid_bus_err``.
+     - ``top_count_data_slverr``, ``top_count_key_slverr``, ``dv/unit/dma``.

@@ -58,7 +58,8 @@ contained to the context that owns it.
   reissues a micro-operation once after a residue failure, with its sources still held. The binding
   port takes one micro-operation per cycle and returns each bind result by tag.
 - A memory manager with versions, page-list blocks, eight interleaved free FIFOs, reference counts and
-  reservations. A kill is acknowledged only after every retire of the context has been applied.
+  reservations. Its control pipeline has a bind lane and a release lane, each taking one step per
+  cycle. A kill is acknowledged only after every retire of the context has been applied.
 - A banked scratchpad of LANES x 4 single-port banks with SECDED, poison, a write-port residue recheck, a
   patrol scrubber and zeroing after reset.
 - Operation fields (modulus, Montgomery constant, select codes, constants, poison) reach the lanes of
@@ -82,7 +83,8 @@ contained to the context that owns it.
   whose tag fails is not written.
 - A reliability unit with the context-kill sequencer, per-job watchdogs, per-unit fault counters and an
   error log. A kill never waits for bursts on the bus, and only the faulted context's record waits for
-  its own bursts to drain. Fault codes are listed in the interface specification, including a code of its own for a
+  its own bursts to drain. A killed operation's entry in the DMA and streamer tables is freed while
+  its bursts drain, and a dispatch or issue offer of a context under kill is dropped. Fault codes are listed in the interface specification, including a code of its own for a
   source handle that is not mapped.
 - The RTL has no test ports. Testbenches flip stored bits by hierarchical name (`dv/upset/`).
 
@@ -126,11 +128,11 @@ the requirements.
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes and 2,048 pages, cold twiddle table | not measured on this tree (the 256-lane harness does not build, see the known issues), 4,692 cycles on an earlier one | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
-| the same with the table prefetched | not measured on this tree, 4,719 cycles on an earlier one | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
+| 65,536-point forward NTT of a resident limb through `lmf_top`, 256 lanes and 2,048 pages, cold twiddle table | 4,689 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
+| the same with the table prefetched | 4,719 cycles | 4,800 | `make top-target` (`dv/top/top_target_ntt`) |
 | the NTT unit alone, cold and prefetched | 4,669 and 4,201 cycles | 4,800 | `make test` (`dv/unit/ntt_target`) |
-| eight back-to-back products of resident 65,536-word limbs through `lmf_top`, 256 lanes and 2,048 pages, per product | not measured on this tree, 276.87 cycles on a tree before the arithmetic unit's present lane | 284 (90 % of peak) | `make top-target` (`dv/top/top_target_mul`) |
-| one such product alone, doorbell-to-record difference, no target | not measured on this tree, 296 cycles on that earlier one | none | `make top-target` (`dv/top/top_target_mul`) |
+| eight back-to-back products of resident 65,536-word limbs through `lmf_top`, 256 lanes and 2,048 pages, per product | 278.12 cycles | 284 (90 % of peak) | `make top-target` (`dv/top/top_target_mul`) |
+| one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make top-target` (`dv/top/top_target_mul`) |
 | eight back-to-back products of resident 4,096-word limbs at 16 lanes (256 rows each, the proxy of the 256-lane target), per product, shipped lane and lane two stages deeper | 278.12 and 276.87 cycles | 284 (90 % of peak) | `make test` (`dv/top/top_mul_rate`, `top_mul_rate_deep`) |
 | one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make test` (`dv/top/top_mul_rate`) |
 | the arithmetic unit alone at 256 lanes, one product, issue to completion, shipped lane and lane two stages deeper | 282 and 282 cycles | 284 | `make test` (`dv/unit/mau_target`, `mau_target_deep`) |
@@ -140,17 +142,24 @@ the requirements.
 | those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 3.4 % higher | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`) |
 | other contexts' work across a fault, beside the victim's whole job and with the fault | 13,400 and 13,150 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
 | the same work alone and with the fault, so that only the kill and the victim's work up to it are compared | 12,990 and 13,122 cycles, 1.02 % more (fails, known) | at most 1 % more | `make test` (`dv/top/top_contain_throughput_alone`) |
-| four contexts aborted together, each with a read held by memory for 16,000 cycles, from the last abort to the admission of a job needing their pages | 860 cycles | 5,000 | `make test` (`dv/top/top_kill_four_held`) |
+| four contexts aborted together, each with a read held by memory for 16,000 cycles, from the last abort to the admission of a job needing their pages | 839 cycles | 5,000 | `make test` (`dv/top/top_kill_four_held`) |
+| two contexts aborted while the window is full behind reads held for 8,000 cycles, one of them with its LOAD waiting for a slot, abort to the admission of a job needing their pages, and to each record | 292, 274 and 533 cycles | 5,000 | `make test` (`dv/top/top_kill_full_window`) |
+| a 224-page job of a live context beside four aborts with reads held for 6,000 cycles, from the last abort to its admission, and its job time against the same job alone | 812 cycles, 720 against 720 cycles | 5,000, at most 1 % more | `make test` (`dv/top/top_kill_held_loads_live`) |
+| five contexts faulted by a SLVERR, a watchdog and three aborts, from the last abort to the admission of the job needing the aborted contexts' pages | 873 cycles | 5,000 | `make test` (`dv/top/top_kill_mixed_causes`) |
+| a running context's retire rate across those five faults | 3.30 % lower (fails, known) | at most 1 % lower | `make test` (`dv/top/top_kill_mixed_causes`) |
 | a running context's retire rate in the 5,000 cycles after those aborts against the 5,000 before | 1.16 % lower (fails, known) | at most 1 % lower | `make test` (`dv/top/top_kill_four_held`) |
 | abort of the admission queue's head waiting for pages, abort to its record, and to the admission of the job behind it | 539 and 17 cycles | 5,000 | `make test` (`dv/top/top_abort_queue_head`) |
 | dispatch from 1, 2, 8 and 12 contexts of sequences of 255 NOPs, released together, cycles between one context's micro-operations | 8.00, 8.00, 8.00 and 11.95 | 8, 8, 8 and 12 | `make test` (`dv/top/top_dispatch_rate`) |
-| the same with FREEs of unmapped handles from 8 contexts | 15.99 cycles (fails, known) | 8 | `make test` (`dv/top/top_dispatch_rate`) |
+| the same with FREEs of unmapped handles from 8 contexts | 8.00 cycles | 8 | `make test` (`dv/top/top_dispatch_rate`) |
+| a mix of one ADD over a mapped handle, one FREE of a mapped handle, one MONO, 31 FREEs of unmapped handles and NOPs in each pass of 128, from 8 contexts, 16 lanes, N = 1,024 | 8.58 cycles (fails, known) | 8 | `make test` (`dv/top/top_dispatch_mix_16`) |
+| a mix of 11 operations on limbs (ADD, NEG, MONO, FREE of mapped handles) and 5 NOPs in each pass of 16, from 8 contexts, 256 lanes, N = 1,024 | not run | 8 | `make top-target` (`dv/top/top_dispatch_mix`) |
+| FAULT_COUNT[6] after a LOAD with two bursts answered SLVERR, FAULT_COUNT[7] after such a KEY_LOAD, and FAULT_COUNT[6] after an error on a held read of an aborted LOAD | 2, 2 and 1 | 2, 2 and 1 | `make test` (`dv/top/top_count_data_slverr`, `top_count_key_slverr`, `top_count_held_abort`) |
 | fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,098 scratchpad upsets corrected, 893 of 893 live lane upsets retried, 8 masked by the campaign's rules, 1 on an idle register, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
 | programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 512,317 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
 | four bootstraps under a uniform binary ring secret, one per context, first doorbell to each record | 1,317,369 to 1,329,605 cycles | none | `make test` (`dv/top/top_bootstrap_dense_1024`) |
 | whole-tree `PACK` of 2, 8 and 32 samples at N = 1,024 and of 8 at N = 2,048, doorbell to record | 67,911, 96,490, 247,378 and 200,548 cycles | none | `make test` (`dv/top/top_pack_tree_*`) |
 | BFV multiply over three primes with relinearization, N = 4,096, 16 lanes, job cycles in the record | 777,680 cycles | none | `make test` (`dv/top/top_bfv_mul_l3_4096`) |
-| key switch at N = 65,536 and L = 5, 256 lanes, admission to record | not measured on this tree, 1,063,823 cycles on a tree before the arithmetic unit's present lane and the scratchpad's bank arbiters | none | `make top-target` (`dv/top/top_keyswitch_levels_65536`) |
+| key switch at N = 65,536 and L = 5, 256 lanes, admission to record | not measured, the run was stopped by the target's one-hour limit on a loaded host (1,063,823 cycles on a tree before the arithmetic unit's present lane and the scratchpad's bank arbiters) | none | `make top-target` (`dv/top/top_keyswitch_levels_65536`) |
 | 65,536-word limb load, 512 cycles of memory latency, ring traffic running | 4,096 beats in 4,829 cycles | none | `make test` (`dv/unit/dma_rate`) |
 | 4,096-word store at 256 lanes | 443 cycles | 444 (the two-row flop queue) | `make test` (`dv/unit/dma_rate`) |
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 520 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
@@ -162,7 +171,7 @@ the requirements.
 | mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
 | protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, on an earlier tree (not run on this one) | 519,614, 835,128, 1,320,813 and 730,824 states, no error | no error | `make model` |
 | layout of `lmf_host_top` at 16 lanes, 2,500 ps | 1,436 cells, slow corner setup +1,262.2 ps and hold +22.8 ps, fast corner +1,361.4 ps and +1.8 ps, 0 router violations | no negative slack, 0 violations | `make pnr` |
-| netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X (host netlist of 1,032 cells, reliability unit netlist of 38,047 cells, this tree) | pass | `make netlist-sim` |
+| netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | NETLIST_RESULT | pass | `make netlist-sim` |
 | CI, `bash .ci/run` on clean clones of this tree's RTL and tests, eight cores, not pinned, beside other jobs | first run: 62 minutes (lint 224 s, test 2,134 s, coverage 7 s, elab 523 s, formal 353 s, mutants 476 s), 18,466 CPU s, `185 passed, 1 failed`, the failure being `make coverage` on 7 cover points of the FIFO checkers at the top, which `dv/coverage/known_misses.tsv` now lists. Second run, with that list: lint, coverage and every test passed (test 2,364 s, 15,149 CPU s) but `top_bfv_mul_depth2_4096`, which the runner's 20-minute limit for a Verilator run stopped on the loaded host after it had passed in the first run. Top-level runs now get an hour, and no run has been made since that change | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
@@ -210,24 +219,26 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   queue for release, for at most four bind or retire steps of other contexts. Neither the hold nor
   its bound is in the Murphi control pipeline model, and the bound is proved in pipeline steps
   (`make formal`), not measured in cycles under a steady stream of releases.
-- `top_kill_four_held` fails (known failing). Four contexts aborted with back-to-back writes, each
-  with a read that memory holds for 16,000 cycles, have their pages back 860 cycles after the
-  last abort and one ABORT record each, but a running context's retire rate drops by 1.16 % in the
-  5,000 cycles after the aborts against the 1 % limit. Four contexts faulting in the same cycle by
-  different causes, more than four contexts faulting together, and one context killed while the
-  fifteen others free versions as fast as they can have no top-level test.
+- `top_kill_four_held` and `top_kill_mixed_causes` fail (known failing) on a running context's retire
+  rate. Four contexts aborted with back-to-back writes, each with a read that memory holds for 16,000
+  cycles, have their pages back 839 cycles after the last abort and one ABORT record each, but the
+  running context's retire rate drops by 1.16 % in the 5,000 cycles after the aborts against the 1 %
+  limit. Across five faults of three causes it drops by 3.30 %. The drop is the same with the DMA's
+  operation entries freed at the kill and with the two-lane memory manager, so neither is its cause,
+  and the cause has not been found. One context killed while the fifteen others free versions as fast
+  as they can has no top-level test.
 - Kills are served one at a time and each sweeps all 256 handles of its context. At about 577 cycles a
   kill beside busy contexts, the ninth of nine contexts faulted together would get its pages back
   after about 5,200 cycles, over the 5,000 of the specification (worked from the documents, not run).
-- A killed context's operation entry in the data DMA or the key streamer (four each) stays until its
-  bursts drain, so four killed operations with bursts held by memory fill a table and stop every
-  other context's loads and stores until they return. Ring bursts of killed contexts can likewise
-  hold all four ring slots, and the context manager's kill acknowledge waits for a ring request of
-  the killed context to be accepted.
-- A context aborted while its next micro-operation waits for a window slot holds the scoreboard's kill
-  acknowledge until a slot frees, so with the window full behind held reads this kill and every kill
-  after it wait for another context's bursts. Faulted contexts that wait for their kill keep their
-  window credit. Neither is tested.
+- A killed operation's bursts held by memory keep their AXI IDs and credits until they return, and
+  later bursts on the same ID wait behind them. Each ring slot is its own AXI ID, so ring reads of
+  killed contexts held by memory can hold all four ring slots, and a fault record then waits for
+  them. A stopped operation that is not killed (an error response on one of its bursts) keeps its
+  table entry until its bursts drain.
+- A killed NTT operation whose twiddle request the streamer has not yet accepted waits for the
+  streamer's one held request, which can wait for another context's abandoned fill to drain (worked
+  from the RTL, not run). A twiddle slot in DROP likewise waits for its dead fill.
+- Faulted contexts that wait for their kill keep their window credit. Not tested.
 - A fault reaches its context two cycles after its report, so a JOB_END that retires in those cycles
   (a job that ends exactly at its watchdog budget) still gets an OK record, followed by a fault record
   with no job. The watchdog counts until the job's record is written, so a job that met its budget
@@ -243,18 +254,22 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   charges the victim's work up to the abort to the kill. A variant run outside the suite, with the
   victim halted at the abort point instead, gave 13,111 cycles with the fault against 13,222 halted.
   `top_contain_throughput` keeps the victim's whole job in its baseline and passes.
-- `top_dispatch_rate` fails (known failing) for FREEs of unmapped handles from 8 contexts, at 15.99
-  cycles per FREE in each context against 8, because each FREE takes a bind step and a retire step of
-  the memory manager's one step per cycle. Sequences of NOPs from 1 to 12 contexts meet the rate.
-- Binds, retires, deferred drops and a closing context's sweep share one memory manager step per
-  cycle, so only micro-operations with nothing to bind reach one per cycle for the block. The bind
-  queue of four hides short stalls from the bind port, so `kill_bind_wait` in
+- The memory manager binds one limb step per cycle and releases one step per cycle, so a one-limb ADD
+  over a mapped destination takes 3 bind and 4 release steps and binds at one every 4 cycles for the
+  block, and a one-limb LOAD over a mapped handle at one every 2. Only FREEs of unmapped handles and
+  micro-operations with nothing to bind reach one per cycle, so a stream of micro-operations on limbs
+  from 8 contexts misses the 8 cycles per context of the specification. `top_dispatch_mix_16` fails
+  (known failing) at 8.58 cycles, and its 256-lane form `top_dispatch_mix` has not run. The ADD and
+  LOAD rates are derived from step counts, not measured.
+- The two lanes of the memory manager meet on one handle, one version or one context only in the
+  random traffic of the `mmu` unit tests, under the checkers, which replay both lanes in issue order.
+  No directed case puts a bind and a retire of one version, or an increment beside the drop that
+  releases it, in one cycle. When both lanes find a control-RAM double error in one cycle, only the
+  bind lane's is logged. Deferred drops go ahead of the sweep in the release lane, bounded by the
+  window but without a proof.
+- The bind queue of four hides short stalls from the bind port, so `kill_bind_wait` in
   `top_contain_release_busy` sees a pause only once the queue fills. The scoreboard's unit test
   returns bind results in transfer order only.
-- FAULT_COUNT[6] (data DMA) and the key load part of FAULT_COUNT[7] count failing operations, not
-  error responses, so an error on a held read of a killed LOAD is not counted and two failed bursts of
-  one LOAD count once. A key load's write-port check failure and an uncorrectable key buffer word both
-  count on FAULT_COUNT[7].
 - An NTT operation stops on a failed translation (`xlt_rsp_err`) as on a kill, but only
   `dv/unit/ntt` makes the memory manager answer with it. The key streamer's testbench never drives it.
   The permutation unit writes the zero pages of a failed answer into its tables, and they stay unused
@@ -337,23 +352,23 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
 - Sequence 24 (the whole packing tree) takes gadget levels 3 and 2 to 64 samples, a power of two,
   neither of which the block checks, and it leaves ciphertexts 1 to n - 1 mapped. The step sequences
   11 and 15 run on prime 0 only.
-- The 256-lane harness of `make top-target` does not build: Verilator refuses the upset injector's
-  writes to the middle registers of the subtractors in the NTT unit's radix-2 butterflies
-  (`dv/upset/lmf_modadd_upset.svh`, "Storing to parameter variable" for `q_mid_reg` and
-  `pred_res_mid_reg`), which the 16-lane builds accept. So `top_target_ntt`, `top_target_mul` and
-  `top_keyswitch_levels_65536` have not run on this tree, and their rows above give the figures of
-  earlier trees.
+- `top_keyswitch_levels_65536` was stopped by the one-hour limit of `make top-target` on a host
+  loaded with other jobs, and has no figure on this tree. The 256-lane harness leaves out the upset
+  injector (`LMF_TOP_NO_CAMPAIGN`), because Verilator 5.052 fails on the hierarchical references of
+  a module that nothing instantiates once a template module it reaches is elaborated with its
+  default parameters. Only the campaign tests' own 16-lane build carries the injector.
 - At 16 lanes the 65,536-point round trip and NTT-based product run in the NTT unit's own testbench
   (`ntt_large`, in place, because 2,048 pages hold two such limbs at 16 lanes), and through `lmf_top`
   only at 256 lanes under `make top-target`.
-- `lmf_sb_top` (606 lines of logic) and `lmf_mmu_xlt` (638) are still above 600 lines, and `lmf_top`
-  has over 1,000 lines, nearly all port connections.
+- `lmf_sb_top`, `lmf_mmu_xlt` (638 lines of logic) and `lmf_mmu_ctl` (781 lines) are above 600
+  lines, and `lmf_top` has over 1,000 lines, nearly all port connections.
 - The arithmetic unit's broadcast word fetch is not part of its bank spreading, so a fetch can stall
   another of its streams for a cycle. Its `fire` signal still drives every lane's valid from one gate.
 - The Murphi model of the memory manager's control pipeline stops at 2 pages, 3 version numbers and 3
   micro-operations, and leaves out operand limbs, failed binds and the queue credits. The twiddle slot
   model has one-beat tables, so it never drops a half-landed fill and does not exercise the
-  per-context release counts. `make model` was not run on this tree.
+  per-context release counts. The control pipeline model has one lane, while the RTL has a bind lane
+  and a release lane. `make model` was not run on this tree.
 - The tests from a random initial state (`top_rand_init_*`, Verilator's `+verilator+rand+reset+2` on
   fixed seeds) cover reset, the registers and the mixed stream only.
 - `.ci/run` took 18,466 CPU s on this tree (14,741 of them in `make test`, against 7,416 on the tree
