@@ -171,7 +171,7 @@ the requirements.
 | mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
 | protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, on an earlier tree (not run on this one) | 519,614, 835,128, 1,320,813 and 730,824 states, no error | no error | `make model` |
 | layout of `lmf_host_top` at 16 lanes, 2,500 ps | 1,436 cells, slow corner setup +1,262.2 ps and hold +22.8 ps, fast corner +1,361.4 ps and +1.8 ps, 0 router violations | no negative slack, 0 violations | `make pnr` |
-| netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | NETLIST_RESULT | pass | `make netlist-sim` |
+| netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X (host netlist of 1,032 cells, reliability unit netlist of 38,291 cells, this tree) | pass | `make netlist-sim` |
 | CI, `bash .ci/run` on clean clones of this tree's RTL and tests, eight cores, not pinned, beside other jobs | first run: 62 minutes (lint 224 s, test 2,134 s, coverage 7 s, elab 523 s, formal 353 s, mutants 476 s), 18,466 CPU s, `185 passed, 1 failed`, the failure being `make coverage` on 7 cover points of the FIFO checkers at the top, which `dv/coverage/known_misses.tsv` now lists. Second run, with that list: lint, coverage and every test passed (test 2,364 s, 15,149 CPU s) but `top_bfv_mul_depth2_4096`, which the runner's 20-minute limit for a Verilator run stopped on the loaded host after it had passed in the first run. Top-level runs now get an hour, and no run has been made since that change | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
