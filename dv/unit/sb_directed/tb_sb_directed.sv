@@ -26,6 +26,7 @@ module tb_sb_directed;
   integer            k;
   integer            job;
   integer            limit;
+  reg [`LMF_UOP_W-1:0] offered;  // issue port of the DMA
   integer            hits;
 
   sb_bench u_bench (
@@ -744,8 +745,8 @@ module tb_sb_directed;
       u_bench.add_op(0, `LMF_OP_LOAD, 0, 10, 2, 0, 0, 0, d);
       u_bench.add_op(0, `LMF_OP_JOB_END, 0, 10, 0, 0, 0, 0, e);
       repeat (20) @(posedge clk);
-      check(u_bench.iss_valid[DMA] && (`LMF_UOP_CTX(u_bench.iss_uop[DMA*`LMF_UOP_W+:`LMF_UOP_W])
-            == 4), "LOAD of context 4 not offered");
+      offered = u_bench.iss_uop[DMA*`LMF_UOP_W+:`LMF_UOP_W];
+      check(u_bench.iss_valid[DMA] && (`LMF_UOP_CTX(offered) == 4), "LOAD of context 4 not offered");
       u_bench.kill_at[4] = u_bench.cycle + 1;
       limit = 0;
       while ((u_bench.c_kills[4] == 0) && (limit < 40)) begin
@@ -757,8 +758,9 @@ module tb_sb_directed;
       check(u_bench.s_issue_cycle[a] < 0, "withdrawn LOAD reached the unit");
       check(u_bench.s_ret_cycle[a] >= 0 && u_bench.s_commit[a] == 0, "withdrawn LOAD not dropped");
       repeat (4) @(posedge clk);
-      check(u_bench.iss_valid[DMA] && (`LMF_UOP_CTX(u_bench.iss_uop[DMA*`LMF_UOP_W+:`LMF_UOP_W])
-            == 0), "LOAD of context 0 not offered after the kill");
+      offered = u_bench.iss_uop[DMA*`LMF_UOP_W+:`LMF_UOP_W];
+      check(u_bench.iss_valid[DMA] && (`LMF_UOP_CTX(offered) == 0),
+            "LOAD of context 0 not offered after the kill");
       u_bench.unit_hold[DMA] = 0;
       finish_test;
       check(u_bench.c_jobs_done[0] == 1, "other context did not finish");
