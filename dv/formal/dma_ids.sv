@@ -15,6 +15,7 @@ module lmf_dma_ids_formal #(
     input wire [     1:0] alloc_op,
     input wire [     3:0] alloc_ctx,
     input wire [     3:0] op_killed,
+    input wire [     1:0] unowned_drop,
     input wire            r_last,
     input wire [     4:0] alloc_beats,
     input wire [     1:0] alloc_bursts,
@@ -55,6 +56,7 @@ module lmf_dma_ids_formal #(
       .alloc_beats (alloc_beats),
       .alloc_bursts(alloc_bursts),
       .op_killed   (op_killed),
+      .unowned_drop(unowned_drop),
       .dead        (dead),
       .ctx_bursts  (ctx_bursts),
       .r_valid     (r_valid),
@@ -127,8 +129,10 @@ module lmf_dma_ids_formal #(
   // OWNER SHADOW
   // The operation and context of each burst, whether it was marked dead, and whether the read
   // burst now arriving on it has had an error. A burst is dead once its operation has been seen
-  // killed while it is owed, and stays dead until it drains.
+  // killed while it is owed, or for an unowned burst once its target group has been dropped, and
+  // stays dead until it drains.
   reg [IDS-1:0] owned_s;
+  reg [IDS-1:0] group_s;
   reg [IDS-1:0] dead_s;
   reg [IDS-1:0] burst_err_s;
   reg [1:0] op_s[0:IDS-1];
@@ -143,12 +147,13 @@ module lmf_dma_ids_formal #(
       burst_err_s <= {IDS{1'b0}};
     end else begin
       for (i = 0; i < IDS; i = i + 1) begin
-        if (owned_s[i] && op_killed[op_s[i]]) dead_s[i] <= 1'b1;
+        if (owned_s[i] ? op_killed[op_s[i]] : unowned_drop[group_s[i]]) dead_s[i] <= 1'b1;
       end
       if (r_valid) burst_err_s[r_id] <= !r_last && (burst_err_s[r_id] || r_err);
       if (alloc_valid) begin
         owned_s[free_id]     <= alloc_owned;
-        dead_s[free_id]      <= alloc_owned && op_killed[alloc_op];
+        dead_s[free_id]      <= alloc_owned ? op_killed[alloc_op] : unowned_drop[alloc_target[5]];
+        group_s[free_id]     <= alloc_target[5];
         burst_err_s[free_id] <= 1'b0;
         op_s[free_id]        <= alloc_op;
         ctx_s[free_id]       <= alloc_ctx;
@@ -177,6 +182,7 @@ module lmf_dma_ids_formal #(
           assert (u_ids.op_reg[i] == op_s[i]);
           assert (u_ids.ctx_reg[i] == ctx_s[i]);
           assert (u_ids.burst_err_reg[i] == burst_err_s[i]);
+          if (!owned_s[i]) assert (u_ids.target_reg[i][5] == group_s[i]);
         end
       end
     end
@@ -193,11 +199,11 @@ module lmf_dma_ids_formal #(
       assert (free_any == !(&owed));
       assert (r_done == (r_valid && (beats_owed[r_id] == 5'd1)));
       assert (b_done == (b_valid && (bursts_owed[b_id] == 2'd1)));
-      assert ((dead & owed) == (owed & owned_s & dead_s));
+      assert ((dead & owed) == (owed & dead_s));
       assert (ctx_bursts == ctx_expect);
-      if (r_valid) assert (r_dead == (owned_s[r_id] && dead_s[r_id]));
+      if (r_valid) assert (r_dead == dead_s[r_id]);
       if (r_valid) assert (r_burst_failed == (burst_err_s[r_id] || r_err));
-      if (b_valid) assert (b_dead == (owned_s[b_id] && dead_s[b_id]));
+      if (b_valid) assert (b_dead == dead_s[b_id]);
     end
   end
 

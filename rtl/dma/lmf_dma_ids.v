@@ -21,6 +21,7 @@ module lmf_dma_ids #(
     input  wire [           1:0] alloc_bursts,
     // operations killed
     input  wire [           3:0] op_killed,
+    input  wire [           1:0] unowned_drop,  // by the top bit of the target
     output wire [       IDS-1:0] dead,
     output wire [ `LMF_CTXS-1:0] ctx_bursts,
     // read data
@@ -84,12 +85,16 @@ module lmf_dma_ids #(
   // DEAD BURSTS
   // A burst whose operation is killed is marked dead within a cycle of the kill, while the
   // operation still holds its entry, and stays dead until it drains. From then on it answers only
-  // to this table, so an operation that reuses the entry never sees its beats or responses.
+  // to this table, so an operation that reuses the entry never sees its beats or responses. An
+  // unowned burst is marked dead in the same way when unowned_drop names its target group, so
+  // the buffer behind that group can be given out again before the burst drains.
   always @* begin
     for (id = 0; id < IDS; id = id + 1) begin
-      dead_next[id] = busy_reg[id] && owned_reg[id] && (dead_reg[id] || op_killed[op_reg[id]]);
+      dead_next[id] = busy_reg[id] && (dead_reg[id] || (owned_reg[id] ? op_killed[op_reg[id]]
+          : unowned_drop[target_reg[id][TARGET_W-1]]));
     end
-    if (alloc_valid) dead_next[lowest] = alloc_owned && op_killed[alloc_op];
+    if (alloc_valid)
+      dead_next[lowest] = alloc_owned ? op_killed[alloc_op] : unowned_drop[alloc_target[TARGET_W-1]];
 
     ctx_vector = {CTXS{1'b0}};
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin

@@ -328,6 +328,7 @@ module lmf_dma_top #(
       .alloc_beats   (FULL_BEATS),
       .alloc_bursts  (id_alloc_bursts),
       .op_killed     (op_killed),
+      .unowned_drop  (2'b00),
       .dead          (id_dead),
       .ctx_bursts    (ids_ctx_bursts),
       .r_valid       (r_data_in),

@@ -206,6 +206,7 @@ module lmf_key_top #(
   wire    [                 `LMF_ADDR_W-1:0] fill_addr;
   wire    [                             4:0] fill_beats;
   wire    [                             7:0] fill_offset;
+  wire    [                             1:0] fill_drop;
   wire                                       twid_idle;
   wire                                       inval;
 
@@ -423,12 +424,12 @@ module lmf_key_top #(
       .fill_addr       (fill_addr),
       .fill_beats      (fill_beats),
       .fill_offset     (fill_offset),
-      .beat_valid      (r_valid_reg && r_kind_reg),
+      .fill_drop       (fill_drop),
+      .beat_valid      (r_valid_reg && r_kind_reg && !r_dead_reg),
       .beat_slot       (r_target_reg[TARGET_W-1]),
       .beat_index      (r_target_reg[7:0] + {4'd0, r_beat_reg}),
       .beat_code       (r_code),
       .beat_err        (r_err_reg),
-      .beat_burst_end  (r_done_reg),
       .inval           (inval),
       .kill_valid      (kill_valid),
       .kill_ctx        (kill_ctx),
@@ -461,6 +462,7 @@ module lmf_key_top #(
       .alloc_beats   (id_alloc_beats),
       .alloc_bursts  (chunk_split ? 2'd2 : 2'd1),
       .op_killed     (op_killed),
+      .unowned_drop  (fill_drop),
       .dead          (unused_id_dead),
       .ctx_bursts    (ids_ctx_bursts),
       .r_valid       (r_in),
@@ -591,6 +593,7 @@ module lmf_key_top #(
   assign r_write = r_key && !r_discard;
   assign drain_push = r_key && r_done_reg && !r_failed_reg && !r_discard;
   assign r_release = r_key && r_done_reg && (r_failed_reg || r_discard);
+  // Dead table bursts are counted too, because the counter charges the bus.
   assign twid_bus_err = r_valid_reg && r_kind_reg && r_done_reg && r_failed_reg;
   assign bus_err = bus_err_reg;
 

@@ -32,13 +32,13 @@ module lmf_key_twid (
     output wire [    `LMF_ADDR_W-1:0] fill_addr,
     output wire [                4:0] fill_beats,
     output wire [                7:0] fill_offset,
+    output wire [                1:0] fill_drop,
     // fill data
     input  wire                       beat_valid,
     input  wire                       beat_slot,
     input  wire [                7:0] beat_index,
     input  wire [ 16*`LMF_CODE_W-1:0] beat_code,
     input  wire                       beat_err,
-    input  wire                       beat_burst_end,
     // control
     input  wire                       inval,
     input  wire                       kill_valid,
@@ -54,11 +54,9 @@ module lmf_key_twid (
   localparam [4:0] BURST_BEATS = `LMF_BURST_BEATS;
   localparam [2:0] BIND_ONE = 3'd1;
   localparam [7:0] BEAT_ONE = 8'd1;
-  localparam [5:0] BURST_ONE = 6'd1;
 
   localparam ST_FREE = 2'd0;  // no table
   localparam ST_FILL = 2'd1;  // bursts being issued or awaited
-  localparam ST_DROP = 2'd2;  // fill abandoned, its bursts drain
   localparam ST_READY = 2'd3;  // clean complete fill
 
   // request register
@@ -84,7 +82,6 @@ module lmf_key_twid (
   reg [7:0] issued_reg[0:SLOTS-1];  // beats asked for
   reg [`LMF_ADDR_W-1:0] next_addr_reg[0:SLOTS-1];
   reg [7:0] landed_reg[0:SLOTS-1];  // beats written
-  reg [5:0] flight_reg[0:SLOTS-1];  // bursts in flight
 
   // read port
   reg rd_pend_reg;
@@ -110,6 +107,7 @@ module lmf_key_twid (
   reg [6:0] page_beats;
   reg [SLOTS-1:0] attach;
   reg [SLOTS-1:0] detach;
+  reg [SLOTS-1:0] abandon;
   reg [2:0] binds_next[0:SLOTS-1];
   reg [`LMF_CTXS-1:0] users_next[0:SLOTS-1];
   reg [`LMF_CTXS-1:0] held_next[0:SLOTS-1];  // contexts with a binding left
@@ -123,7 +121,7 @@ module lmf_key_twid (
 
   // MATCH AND CHOICE
   // A request binds to a slot whose tag matches and is still live, also while its fill is under
-  // way. Otherwise it takes a slot with no binding and no burst in flight and starts a fill there.
+  // way. Otherwise it takes a free slot with no binding and starts a fill there.
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       hit[slot] = live_reg[slot] && (state_reg[slot] == ST_FILL || state_reg[slot] == ST_READY)
@@ -163,6 +161,18 @@ module lmf_key_twid (
     end
   end
 
+  // ABANDONED FILLS
+  // A fill with an error response or no context left frees its slot at once. Its bursts still on
+  // the bus are marked dead in the ID table through fill_drop, so their beats never reach a later
+  // fill of the slot.
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      abandon[slot] = (state_reg[slot] == ST_FILL)
+          && ((beat_valid && beat_slot == slot[0] && beat_err)
+              || (users_next[slot] == {`LMF_CTXS{1'b0}}));
+    end
+  end
+
   // FILL BURSTS
   // Bursts stop at 16 beats, at the end of the table and at a 4 KB boundary.
   always @* begin
@@ -182,6 +192,7 @@ module lmf_key_twid (
   assign fill_addr   = next_addr_reg[want_slot];
   assign fill_beats  = want_beats;
   assign fill_offset = issued_reg[want_slot];
+  assign fill_drop   = abandon;
 
   // REQUESTS AND RESPONSES
   always @(posedge clk) begin
@@ -218,7 +229,6 @@ module lmf_key_twid (
         users_reg[slot]  <= {`LMF_CTXS{1'b0}};
         issued_reg[slot] <= 8'd0;
         landed_reg[slot] <= 8'd0;
-        flight_reg[slot] <= 6'd0;
       end
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -231,31 +241,20 @@ module lmf_key_twid (
           next_addr_reg[slot] <= next_addr_reg[slot] + {{(`LMF_ADDR_W - 11) {1'b0}}, want_beats,
                                                         6'd0};
         end
-        if (fill_fire && want_slot == slot[0] && !(beat_valid && beat_burst_end && beat_slot == slot[0]))
-          flight_reg[slot] <= flight_reg[slot] + BURST_ONE;
-        else if (!(fill_fire && want_slot == slot[0]) && beat_valid && beat_burst_end
-                 && beat_slot == slot[0])
-          flight_reg[slot] <= flight_reg[slot] - BURST_ONE;
         if (beat_valid && beat_slot == slot[0] && state_reg[slot] == ST_FILL)
           landed_reg[slot] <= landed_reg[slot] + BEAT_ONE;
 
         // state
         case (state_reg[slot])
           ST_FILL: begin
-            if (beat_valid && beat_slot == slot[0] && beat_err) begin
-              state_reg[slot] <= ST_DROP;
-              err_reg[slot]   <= 1'b1;
+            if (abandon[slot]) begin
+              state_reg[slot] <= ST_FREE;
               live_reg[slot]  <= 1'b0;
-            end else if (users_next[slot] == {`LMF_CTXS{1'b0}}) begin
-              state_reg[slot] <= ST_DROP;
-              live_reg[slot]  <= 1'b0;
+              if (beat_valid && beat_slot == slot[0] && beat_err) err_reg[slot] <= 1'b1;
             end else if (beat_valid && beat_slot == slot[0]
                          && landed_reg[slot] + BEAT_ONE == tag_beats_reg[slot]) begin
               state_reg[slot] <= ST_READY;
             end
-          end
-          ST_DROP: begin
-            if (flight_reg[slot] == 6'd0) state_reg[slot] <= ST_FREE;
           end
           ST_READY: begin
             if (binds_next[slot] == 3'd0) begin
@@ -399,7 +398,6 @@ module lmf_key_twid (
   assign tw_slot_ready = {state_reg[1] == ST_READY, state_reg[0] == ST_READY};
   assign tw_slot_err = err_reg;
   assign kill_busy = req_valid_reg && (req_ctx_reg == kill_ctx);
-  assign idle = !req_valid_reg && (state_reg[0] != ST_FILL) && (state_reg[0] != ST_DROP)
-      && (state_reg[1] != ST_FILL) && (state_reg[1] != ST_DROP);
+  assign idle = !req_valid_reg && (state_reg[0] != ST_FILL) && (state_reg[1] != ST_FILL);
 
 endmodule

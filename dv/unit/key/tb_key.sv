@@ -92,6 +92,7 @@ module tb_key;
   wire                                    kill_ack;
   wire [                            15:0] ctx_bursts;
   wire                                    bus_err;
+  wire                                    twid_bus_err;
   wire                                    key_idle;
   wire                                    arvalid;
   wire                                    arready;
@@ -183,14 +184,19 @@ module tb_key;
       .kill_ctx         (kill_ctx),
       .kill_ack         (kill_ack),
       .ctx_bursts       (ctx_bursts),
+      .twid_bus_err     (twid_bus_err),
       .bus_err          (bus_err),
       .key_idle         (key_idle)
   );
 
-  // Error pulses of key bursts, one per burst answered with an error
+  // Error pulses of key and table bursts, one per burst answered with an error
   integer err_pulses = 0;
+  integer table_err_pulses = 0;
 
-  always @(posedge clk) if (rst_n && bus_err) err_pulses = err_pulses + 1;
+  always @(posedge clk) begin
+    if (rst_n && bus_err) err_pulses = err_pulses + 1;
+    if (rst_n && twid_bus_err) table_err_pulses = table_err_pulses + 1;
+  end
 
   lmf_axi_key_model #(
       .MEM_BYTES   (64'd8388608),
@@ -1023,6 +1029,55 @@ module tb_key;
     if (uncorr_seen) fail("refetched table still uncorrectable");
     tw_release(slot_a, 11);
     tw_release(slot_b, 12);
+
+    // ---- two fills abandoned by kills while memory holds their reads for 4,000 cycles
+    // A third context's table must fill at once. The dead bursts, one with an error, come back
+    // while the slot they were sent for fills another table, and must not reach it.
+    u_key.set_latency(10, 10);
+    fill_table(table_addr(9, 0), 192);
+    fill_table(table_addr(10, 0), 192);
+    fill_table(table_addr(11, 0), 192);
+    fill_table(table_addr(12, 0), 192);
+    u_key.memory.hold_range(0, table_addr(9, 0), table_addr(9, 191), 4000);
+    u_key.memory.hold_range(1, table_addr(10, 0), table_addr(10, 191), 4000);
+    u_key.memory.hold_range(2, table_addr(12, 0), table_addr(12, 191), 4600);
+    u_key.inject_range_error(0, table_addr(10, 40), table_addr(10, 40), `LMF_AXI_RESP_SLVERR);
+    table_err_pulses = 0;
+    tw_request(12, table_addr(9, 0), 192, 32'd12289, 16, slot_a);
+    tw_request(13, table_addr(10, 0), 192, 32'd12289, 16, slot_b);
+    if (slot_a == slot_b) fail("two tables answered with one slot");
+    wait_cycles(100);
+    if (out_key[16] != 24) fail($sformatf("%0d table bursts out, expected 24 held", out_key[16]));
+    kill(12, slot_a);
+    kill(13, slot_b);
+    next_cycles = cycle;
+    tw_request(14, table_addr(11, 0), 192, 32'd12289, 16, slot_c);
+    tw_wait(slot_c, failed);
+    next_cycles = cycle - next_cycles;
+    if (failed) fail("fill behind two abandoned fills failed");
+    if (next_cycles > 400)
+      fail($sformatf("table fill took %0d cycles behind two abandoned fills", next_cycles));
+    if (out_key[16] != 24) fail("held table reads returned early");
+    tw_check(slot_c, table_addr(11, 0), 192, uncorr_seen);
+    tw_request(15, table_addr(12, 0), 192, 32'd12289, 16, slot_d);
+    if (slot_d == slot_c) fail("second live table answered with a bound slot");
+    while (out_key[16] > 12 && cycle < 1000000) @(posedge clk);
+    if (tw_slot_ready[slot_d] || tw_slot_err[slot_d])
+      fail("slot ended its fill while the dead bursts returned");
+    tw_wait(slot_d, failed);
+    if (failed) fail("error response of a dead burst reached a live fill");
+    tw_check(slot_d, table_addr(12, 0), 192, uncorr_seen);
+    tw_check(slot_c, table_addr(11, 0), 192, uncorr_seen);
+    if (table_err_pulses != 1)
+      fail($sformatf("%0d table error pulses for one dead burst with an error, expected 1",
+                     table_err_pulses));
+    tw_release(slot_c, 14);
+    tw_release(slot_d, 15);
+    u_key.clear_errors();
+    for (int i = 0; i < 3; i++) u_key.memory.clear_hold(i);
+    wait_idle();
+    $display("tb_key: table fill %0d cycles after two abandoned fills with reads held",
+             next_cycles);
 
     // ---- uncorrectable key buffer word: the load completes ST_RESIDUE and writes nothing more
     u_key.set_latency(100, 100);
