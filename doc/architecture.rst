@@ -2146,15 +2146,12 @@ set of contexts.
    * - FILL
      - bursts being issued or awaited
      - 0
-   * - DROP
-     - fill abandoned, its bursts drain and their beats are discarded
-     - 0
    * - READY
      - clean complete fill
      - 1
 
 ``tw_slot_err`` is a separate flag. It is set when a fill ends with an error response and stays
-set until the slot starts its next fill.
+set until the slot starts its next fill. A slot in FILL or READY always holds a binding.
 
 Requests
 ^^^^^^^^
@@ -2171,8 +2168,10 @@ these applies.
 3. A slot is FREE with no binding. The lowest such slot takes the tag, its error flag is cleared,
    it goes to FILL and the request binds to it.
 
-Otherwise the request waits. The NTT unit holds at most two operations, so a request can only wait
-for a slot that is draining an abandoned fill.
+Otherwise the request waits, which happens only while both slots hold bindings. The NTT unit holds
+at most two operations and the one asking holds none, so one of the two slots is bound only by
+operations that have completed and whose releases are on their way. The wait is a few cycles and
+never depends on bursts on the bus.
 
 Fills
 ^^^^^
@@ -2182,9 +2181,20 @@ A fill sends bursts of up to 16 beats from the table address, cut at the table e
 arrive. When the last beat is in and no error was seen, the slot goes to READY and
 ``tw_slot_ready`` rises.
 
-A fill is abandoned (FILL to DROP) on the first error response, or when its context set becomes
-empty. No further bursts are sent, the bursts in flight drain, their beats are not written and the
-tag is no longer live. The slot returns to FREE once its last burst has drained.
+A fill is abandoned (FILL to FREE) on the first error response, or when its context set becomes
+empty. No further bursts are sent and the tag is no longer live. In the same cycle the slot raises
+its bit of ``fill_drop`` to the ID table, which marks every table burst sent for that slot dead,
+the one given an ID in that cycle included. The slot does not wait for them:
+
+- It can take a new fill as soon as its last binding is released, so a bound operation still sees
+  ``tw_slot_err`` and never reads a later table.
+- A dead burst's beats are dropped by ID and never written, and its error response does not touch
+  any slot. Its last beat still pulses ``twid_bus_err`` if the burst carried an error.
+- A beat looked up before the burst was marked dead reaches the slot one cycle after the abandon.
+  The slot is FREE then, since a new fill starts no earlier than that cycle, so the beat is
+  ignored.
+
+Dead table bursts hold their IDs and credits until they drain, like dead key bursts.
 
 Tag lifetime
 ^^^^^^^^^^^^
@@ -2228,7 +2238,8 @@ context left is abandoned as above.
 
 A killed KEY_LOAD completes ``ST_ABORTED`` once only its bursts on the bus are left, and its entry
 is freed while they drain, by the rules of the shared operation table and ID table (data DMA,
-Kill). Twiddle fills are not owned by an operation and are never marked dead. ``kill_ack`` is
+Kill). Twiddle fills are not owned by an operation, and their bursts are marked dead only when the
+fill is abandoned. ``kill_ack`` is
 formed in a register. It is high when every operation of ``kill_ctx`` has completed and no twiddle
 request of the context is held. Key bursts still on the bus are shown in ``ctx_bursts`` until they
 drain, and are not waited for. The answer counts only while ``kill_valid`` is still high with the
@@ -2257,7 +2268,8 @@ Requests that meet
    * - kill of one context while its fill is in flight and another context is bound
      - the fill completes for the other context
    * - kill of the only context bound to a fill
-     - the fill is abandoned, drains and is discarded, and the slot is free again once released
+     - the fill is abandoned and its bursts drain dead, and the slot takes a new fill once the
+       killed operation has released it
    * - error response on a fill shared by two contexts
      - the fill is abandoned, ``tw_slot_err`` rises, and the NTT unit completes both operations
        ``ST_BUSERR``
@@ -2267,6 +2279,10 @@ Requests that meet
      - the count drops by one and the context leaves the set
    * - release by one of two contexts bound to a fill, then a kill of the other
      - the set is empty at the kill, so the fill is abandoned as for the only bound context
+   * - a request while both slots hold abandoned fills whose bursts memory still holds
+     - the slots are FREE, so the request takes the lower one as soon as its bindings are released
+   * - a dead burst of an abandoned fill returning while its slot fills another table
+     - its beats and error response are dropped by ID, and ``twid_bus_err`` still counts the error
    * - a key load and a table fill of one context when the context is killed
      - the key load completes ``ST_ABORTED`` and the kill is acknowledged without waiting for its
        bursts, which stay in ``ctx_bursts`` until they drain; the fill follows the two rows above
@@ -2279,7 +2295,7 @@ Reset and idle
 Every control register is reset. While ``rst_n`` is low the AXI valid and ready outputs,
 ``iss_ready`` and ``tw_req_ready`` are low. ``tw_req_ready`` is high from the first cycle after
 reset and ``iss_ready`` from the second. ``key_idle`` is a register that is high when no
-operation or twiddle request is held, no slot is in FILL or DROP, and no ID or credit is in use.
+operation or twiddle request is held, no slot is in FILL, and no ID or credit is in use.
 
 Verification
 ~~~~~~~~~~~~
@@ -2310,6 +2326,11 @@ the NTT side of the twiddle service, the scratchpad write port and the translati
        a fetch for the next request
    * - shared fill released by one context, then the other context killed before its release
      - no rise of ``tw_slot_ready``, the fill drains, and the next request fetches again
+   * - two fills of killed contexts whose reads memory holds for 4,000 cycles, one with SLVERR,
+       then two live tables
+     - the first live table ready in at most 400 cycles with all 24 dead bursts still held, the
+       second filling in the other slot while they return, both read back clean, one
+       ``twid_bus_err`` pulse
    * - kill with key bursts in flight
      - ``ST_ABORTED``, ``ctx_bursts`` high while a key burst of the context is in flight, the other
        context's load clean

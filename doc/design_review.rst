@@ -486,8 +486,8 @@ the covering test has not landed or fails, the row says so.
    * - R5-10
      - A twiddle slot in DROP waits for its dead fill, and the streamer holds one table request at a time.
      - medium
-     - None yet. Listed in the known issues.
-     - Not tested.
+     - See R6-4.
+     - As R6-4.
    * - R5-11
      - Dead store bursts sent with zero strobes would break the interface specification, which has all
        strobes set.
@@ -502,3 +502,15 @@ the covering test has not landed or fails, the row says so.
      - The error flag is kept per burst, the data DMA pulses reads and writes on two bits, and the
        streamer pulses key bursts only, beside ``twid_bus_err``.
      - ``top_count_data_slverr``, ``top_count_key_slverr``, ``dv/unit/dma``.
+   * - R6-4
+     - Two killed contexts hold both twiddle slots with abandoned fills whose reads memory holds. The
+       streamer's one held table request waits for them to drain, so every live context's transform
+       waits, and a third context's killed NTT operation queued behind that request holds its kill
+       acknowledge, for as long as memory holds the reads.
+     - high
+     - An abandoned fill frees its slot at once, and the ID table marks its bursts dead, so their beats
+       are dropped by ID and their error responses are still counted. A slot with a table always
+       holds a binding, so a request waits only for releases. A slot still takes a new fill only once
+       its last binding is released.
+     - Case with two fills held 4,000 cycles in ``dv/unit/key``.
+       ``dma_ids`` proof with dropped fills. The twiddle slot model is updated but not run.

@@ -501,9 +501,12 @@ with slot 0 and no fill. Each slot counts its bindings in total and per context
 (two bits each), and keeps a user set of the contexts that are bound and not
 killed. A release from the NTT unit drops one binding of the releasing context,
 and the context leaves the user set only with its last binding. A fill with no
-user left is dropped, an error response drops it and sets the slot's error
-flag, and a dropped fill frees its slot once its bursts have drained. A ready
-slot is freed with its last binding. The host invalidate and an uncorrectable
+user left is dropped, and an error response drops it and sets the slot's error
+flag. A dropped fill frees its slot at once and marks its bursts on the bus
+dead, and a dead beat is dropped when it returns. A beat is looked up one
+cycle before it reaches the slot, as in the RTL, so a beat looked up in the
+cycle of the drop arrives live at a free slot. A ready slot is freed with its
+last binding. The host invalidate and an uncorrectable
 word read from a slot make the slot no longer live, so later requests miss it.
 
 ``dv/murphi/key_twiddle_slots.m`` models ``lmf_key_twid`` and the table side
@@ -517,8 +520,11 @@ read are latched by their own rules before the cycle that takes them. The model
 checks that:
 
 - a fill starts only on a slot that holds no binding, a release not yet
-  applied included, and that has no burst in flight, and no beat of an earlier
-  fill is written into a later one;
+  applied included, and no live beat of an earlier fill is written into a
+  later one;
+- a request waits only while both slots hold a binding, and a slot that holds
+  a table always holds one, so no request waits for the bursts of a dropped
+  fill;
 - no request is bound by its tag to a slot that was invalidated or read with an
   uncorrectable word since its fill started;
 - an operation reads its table only from a ready slot with its own tag, from
@@ -549,6 +555,8 @@ checks that:
      - 2 held, 3 over the run
    * - Beats per table
      - 1
+   * - Bursts on the bus
+     - 3, one per operation
    * - Kills
      - 1
    * - Error responses
@@ -558,11 +566,12 @@ checks that:
    * - Uncorrectable reads
      - 1
 
-We checked that the model catches a fault in each of three places by changing
-one line at a time. A slot freed from a dropped fill before its bursts drain
-fails on the refill check, a free slot taken without its binding count fails
-on the same check, and a tag match that ignores the live flag binds a request
-to an invalidated table. Three other changes pass. A ready slot freed on the
+On an earlier version of the model, in which a dropped fill kept its slot until
+its bursts had drained, we checked that it catches a fault in each of three
+places by changing one line at a time. A slot freed from a dropped fill before
+its bursts drain failed on the refill check, a free slot taken without its
+binding count failed on the same check, and a tag match that ignores the live
+flag bound a request to an invalidated table. Three other changes passed. A ready slot freed on the
 binding count of the last cycle behaves the same, because a ready slot is
 already freed in the cycle its last binding goes. A kill that
 leaves the context in the user set, or a release that drops the user with any
@@ -570,6 +579,10 @@ binding, also passes, because an operation completes only once its table is
 ready or bad or its context is killed. So a filling slot sees a release only
 from a killed operation, and a fill whose users are all killed only costs a
 table fetch.
+
+The current model, with dropped fills freed at once and their bursts marked
+dead, has not been run, because Rumur is not installed on the machines we
+work on now. Its figures below are those of the earlier version.
 
 The twiddle slot model leaves out:
 
@@ -897,7 +910,7 @@ script took 7 min 15 s, including generation and compilation.
      - 7,717,502
      - 164 s
      - no error
-   * - key_twiddle_slots
+   * - key_twiddle_slots (earlier version)
      - stuttering
      - 730,824
      - 4,197,592

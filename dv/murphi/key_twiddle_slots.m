@@ -11,6 +11,7 @@ const
   ERRORS: 1;
   INVALS: 1;
   UNCORRECTABLE: 1;
+  BURSTS: OPS * BEATS;   -- one fill per operation at most
 
 -- TYPES
 
@@ -20,11 +21,12 @@ type
   slot_t: 0 .. SLOTS - 1;
   owner_t: 0 .. OWNERS - 1;
   beat_t: 0 .. BEATS;
-  flight_t: 0 .. SLOTS * BEATS;
+  flight_t: 0 .. BURSTS;
+  burst_index_t: 0 .. BURSTS - 1;
   bind_t: 0 .. OWNERS;
   cbind_t: 0 .. 3;   -- two bits per context in the RTL
 
-  slot_state_t: enum { T_FREE, T_FILL, T_DROP, T_READY };
+  slot_state_t: enum { T_FREE, T_FILL, T_READY };
   ntt_phase_t: enum { N_QUEUED, N_READING, N_DRAINING };
 
   slot_rec_t: record
@@ -37,7 +39,6 @@ type
     tag: tag_t;
     issued: beat_t;
     landed: beat_t;
-    flight: beat_t;
     epoch: boolean;    -- flips at every fill start
     stale: boolean;    -- invalidated or read uncorrectable since its fill started
   end;
@@ -45,6 +46,7 @@ type
   burst_t: record
     slot: slot_t;
     epoch: boolean;
+    dead: boolean;     -- marked in the ID table when its fill is abandoned
   end;
 
   request_t: record
@@ -74,7 +76,16 @@ type
   end;
 
   beat_in_t: record
-    index: 0 .. SLOTS * BEATS - 1;
+    index: burst_index_t;
+    err: boolean;
+  end;
+
+  -- A beat is looked up in the ID table in one cycle and reaches the slot in
+  -- the next.
+  beat_reg_t: record
+    slot: slot_t;
+    epoch: boolean;
+    dead: boolean;
     err: boolean;
   end;
 
@@ -82,7 +93,7 @@ type
 
 var
   slot: array [slot_t] of slot_rec_t;
-  bursts: array [0 .. SLOTS * BEATS - 1] of burst_t;
+  bursts: array [burst_index_t] of burst_t;
   burst_count: flight_t;
   stream_req: request_t;                  -- request register of the streamer
   answer: slot_t;                         -- registered answer
@@ -94,6 +105,7 @@ var
   release: release_t;
   kill_ctx: ctx_t;                        -- kill level of one context
   beat_in: beat_in_t;                     -- key master beat for the next cycle
+  beat_reg: beat_reg_t;                   -- beat looked up, applied in this cycle
   inval_in: boolean;
   uncorr_in: boolean;
   ops_left: 0 .. OPS;
@@ -129,12 +141,13 @@ procedure push_burst(s: slot_t);
 begin
   bursts[burst_count].slot := s;
   bursts[burst_count].epoch := slot[s].epoch;
+  bursts[burst_count].dead := false;
   burst_count := burst_count + 1;
 end;
 
-procedure pop_burst(k: 0 .. SLOTS * BEATS - 1);
+procedure pop_burst(k: burst_index_t);
 begin
-  for m: 0 .. SLOTS * BEATS - 2 do
+  for m: 0 .. BURSTS - 2 do
     if m >= k then
       if isundefined(bursts[m + 1].slot) then
         undefine bursts[m];
@@ -143,7 +156,7 @@ begin
       endif;
     endif;
   endfor;
-  undefine bursts[SLOTS * BEATS - 1];
+  undefine bursts[BURSTS - 1];
   burst_count := burst_count - 1;
 end;
 
@@ -180,6 +193,20 @@ begin
   undefine slot[s].landed;
 end;
 
+-- An abandoned fill frees its slot at once, and its bursts on the bus are
+-- marked dead, the one sent in this cycle included.
+procedure drop_fill(s: slot_t);
+begin
+  clear_slot(s);
+  for k: burst_index_t do
+    if !isundefined(bursts[k].slot) then
+      if bursts[k].slot = s then
+        bursts[k].dead := true;
+      endif;
+    endif;
+  endfor;
+end;
+
 -- START
 
 startstate
@@ -196,11 +223,10 @@ begin
     undefine slot[s].tag;
     undefine slot[s].issued;
     undefine slot[s].landed;
-    slot[s].flight := 0;
     slot[s].epoch := false;
     slot[s].stale := false;
   endfor;
-  for k: 0 .. SLOTS * BEATS - 1 do
+  for k: burst_index_t do
     undefine bursts[k];
   endfor;
   burst_count := 0;
@@ -218,6 +244,7 @@ begin
   undefine release;
   undefine kill_ctx;
   undefine beat_in;
+  undefine beat_reg;
   inval_in := false;
   uncorr_in := false;
   ops_left := OPS;
@@ -231,7 +258,7 @@ end;
 -- INPUTS
 -- Each is set by its own rule before the cycle that takes it.
 
-ruleset k: 0 .. SLOTS * BEATS - 1; e: boolean do
+ruleset k: burst_index_t; e: boolean do
   rule "key beat"
     isundefined(beat_in.index) & k < burst_count & (!e | errors_left > 0)
   ==>
@@ -283,7 +310,8 @@ end;
 
 function all_done(): boolean;
 begin
-  return ops_left = 0 & burst_count = 0 & isundefined(stream_req.ctx)
+  return ops_left = 0 & burst_count = 0 & isundefined(beat_reg.slot)
+         & isundefined(stream_req.ctx)
          & isundefined(answer) & isundefined(release.ctx)
          & forall k: owner_t do isundefined(op[k].ctx) endforall;
 end;
@@ -298,7 +326,6 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
       next_release: release_t;
       hit: array [slot_t] of boolean;
       open: array [slot_t] of boolean;
-      flight_was: array [slot_t] of beat_t;
       kill_hit: array [owner_t] of boolean;
       any_hit: boolean;
       any_open: boolean;
@@ -313,6 +340,7 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
       beat_slot: slot_t;
       beat_err: boolean;
       beat_epoch: boolean;
+      beat_dead: boolean;
       want: slot_t;
       owner: owner_t;
       found: boolean;
@@ -338,9 +366,6 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
     if !isundefined(stream_req.ctx) then
       next_req := stream_req;
     endif;
-    for s: slot_t do
-      flight_was[s] := slot[s].flight;
-    endfor;
 
     -- NTT UNIT: KILL
     for k: owner_t do
@@ -500,6 +525,13 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
       undefine next_req;
     endif;
     start_fill := decide & !any_hit & !killed_req;
+    if !isundefined(stream_req.ctx) & !decide then
+      for s: slot_t do
+        if slot[s].binds = 0 then
+          error "request waits for a slot that holds no binding";
+        endif;
+      endfor;
+    endif;
 
     -- STREAMER: BINDINGS
     for s: slot_t do
@@ -564,7 +596,6 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
             error "slot refilled while an operation is bound to it";
           endif;
         endif;
-        assert slot[pick].flight = 0 "slot refilled with bursts in flight";
       endif;
       found := false;
       for k: 0 .. OWNERS - 1 do
@@ -588,19 +619,31 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
     endif;
 
     -- STREAMER: KEY MASTER
-    beat := !isundefined(beat_in.index);
+    -- A dead beat is dropped. A beat looked up in the cycle its fill was
+    -- abandoned arrives live at a free slot and is ignored there.
+    beat := false;
+    if !isundefined(beat_reg.slot) then
+      beat_slot := beat_reg.slot;
+      beat_epoch := beat_reg.epoch;
+      beat_dead := beat_reg.dead;
+      beat_err := beat_reg.err;
+      beat := !beat_dead;
+    endif;
     if beat then
-      beat_slot := bursts[beat_in.index].slot;
-      beat_epoch := bursts[beat_in.index].epoch;
-      beat_err := beat_in.err;
-      pop_burst(beat_in.index);
-      slot[beat_slot].flight := slot[beat_slot].flight - 1;
       if slot[beat_slot].state = T_FILL then
         if beat_epoch != slot[beat_slot].epoch then
           error "stale beat written into a new fill";
         endif;
         slot[beat_slot].landed := slot[beat_slot].landed + 1;
       endif;
+    endif;
+    undefine beat_reg;
+    if !isundefined(beat_in.index) then
+      beat_reg.slot := bursts[beat_in.index].slot;
+      beat_reg.epoch := bursts[beat_in.index].epoch;
+      beat_reg.dead := bursts[beat_in.index].dead;
+      beat_reg.err := beat_in.err;
+      pop_burst(beat_in.index);
     endif;
     undefine beat_in;
 
@@ -615,7 +658,6 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
     endfor;
     if !isundefined(want) then
       slot[want].issued := slot[want].issued + 1;
-      slot[want].flight := slot[want].flight + 1;
       push_burst(want);
     endif;
 
@@ -629,18 +671,12 @@ ruleset c: ctx_t; t: tag_t; arrive: boolean do
       switch slot[s].state
       case T_FILL:
         if beat & beat_slot = s & beat_err then
-          slot[s].state := T_DROP;
+          drop_fill(s);
           slot[s].err := true;
-          slot[s].live := false;
         elsif forall x: ctx_t do !users_next[s][x] endforall then
-          slot[s].state := T_DROP;
-          slot[s].live := false;
+          drop_fill(s);
         elsif beat & beat_slot = s & slot[s].landed = BEATS then
           slot[s].state := T_READY;
-        endif;
-      case T_DROP:
-        if flight_was[s] = 0 then
-          clear_slot(s);
         endif;
       case T_READY:
         if binds_next[s] = 0 then
@@ -774,6 +810,13 @@ invariant "live binder missing from the user set"
     -> (op[k].bound & !op[k].killed & !killing(op[k].ctx)
         & slot[op[k].slot].state = T_FILL & slot[op[k].slot].epoch = op[k].epoch
         -> slot[op[k].slot].users[op[k].ctx])
+  endforall;
+
+-- A slot with a table is bound, so a request waits only while both slots
+-- are bound, never for the bursts of an abandoned fill.
+invariant "slot with a table and no binding"
+  forall s: slot_t do
+    slot[s].state != T_FREE -> slot[s].binds > 0
   endforall;
 
 invariant "user without a binding"
