@@ -2348,7 +2348,8 @@ The checkers in ``dv/sva`` cover the read address and data channels (hold, burst
 boundary, IDs below 32, at most 32 bursts, at most two bursts on one ID, nothing valid or ready in
 reset), the translation and scratchpad handshakes, the twiddle service (responses follow requests,
 ready and error never together, the uncorrectable flag two cycles after a read), the slot rules
-(bindings balance, no read during a fill, no read before READY, no READY slot without a binding),
+(bindings balance, no read during a fill, no read before READY, no slot in FILL or READY without
+a binding, no request waiting while a slot has no binding),
 and the shared operation table, ID table and row drain.
 
 Known limits
@@ -2356,6 +2357,9 @@ Known limits
 
 - A table that no operation holds is fetched again, even within one job. Back-to-back transforms
   share it only through the NTT unit's queued operation.
+- Dead bursts keep their IDs and credits until memory answers them. An abandoned fill of 192 beats
+  holds up to 12, so three such fills whose reads memory holds take every ID, and live key loads and
+  fills wait for those reads.
 - Timing is known before placement only. At full size the unit has 225 ps of setup slack at the
   slow corner (see the synthesis note).
 

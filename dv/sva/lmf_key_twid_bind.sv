@@ -9,6 +9,8 @@ bind lmf_key_twid lmf_key_twid_chk u_lmf_key_twid_chk (
     .binds0          (binds_reg[0]),
     .binds1          (binds_reg[1]),
     .attach          (attach),
+    .req_held        (req_valid_reg),
+    .decide          (decide),
     .write           ({g_slot[1].write, g_slot[0].write}),
     .read            ({g_slot[1].read, g_slot[0].read}),
     .state0          (state_reg[0]),

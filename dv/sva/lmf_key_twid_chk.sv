@@ -9,6 +9,8 @@ module lmf_key_twid_chk (
     input logic [2:0] binds0,
     input logic [2:0] binds1,
     input logic [1:0] attach,
+    input logic       req_held,
+    input logic       decide,
     input logic [1:0] write,
     input logic [1:0] read,
     input logic [1:0] state0,
@@ -50,9 +52,13 @@ module lmf_key_twid_chk (
       (live[1] |-> state1 == ST_FILL || state1 == ST_READY))
   else $error("live tag on a slot with no table");
   a_free_unbound :
-  assert property (@(posedge clk) disable iff (!rst_n) (state0 == ST_READY |-> binds0 != 3'd0) and
-      (state1 == ST_READY |-> binds1 != 3'd0))
-  else $error("ready slot with no binding");
+  assert property (@(posedge clk) disable iff (!rst_n) (state0 != ST_FREE |-> binds0 != 3'd0) and
+      (state1 != ST_FREE |-> binds1 != 3'd0))
+  else $error("filling or ready slot with no binding");
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) req_held && !decide |->
+      binds0 != 3'd0 && binds1 != 3'd0)
+  else $error("twiddle request waits beside a slot with no binding");
 
   c_shared :
   cover property (@(posedge clk) disable iff (!rst_n) binds0 >= 3'd2);
