@@ -138,6 +138,11 @@ module lmf_axi_key_model #(
     memory.clear_errors();
   endtask
 
+  task automatic hold_range(input int slot, input logic [63:0] lo, input logic [63:0] hi,
+                            input int cycles);
+    memory.hold_range(slot, lo, hi, cycles);
+  endtask
+
   function automatic bit idle();
     idle = memory.idle();
   endfunction

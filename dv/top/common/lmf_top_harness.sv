@@ -1579,6 +1579,9 @@ module lmf_top_harness #(
       end else if (command == "hold") begin
         void'($sscanf(text, "%s %d %h %h %d", command, a, b, c, d));
         data_mem.hold_range(int'(a), 64'(b), 64'(c), int'(d));
+      end else if (command == "hold_key") begin
+        void'($sscanf(text, "%s %d %h %h %d", command, a, b, c, d));
+        key_mem.hold_range(int'(a), 64'(b), 64'(c), int'(d));
       end else if (command == "context_rate") begin
         void'($sscanf(text, "%s %s %d %d %d %d", command, name, a, b, c, d));
         if (figure[b] < 0) report($sformatf("%s lacks its mark", name));
