@@ -2485,10 +2485,15 @@ together with the bind table copy of the translation ports, and ``bound_valid`` 
 later. A source step that reads a handle in the cycle after the previous micro-operation wrote it
 takes the written word from the bind lane's forwarding register, so back-to-back binds of one
 handle see the same versions as binds one at a time. The retire stepper likewise loads the next
-retire in the cycle in which the current one sends its last step, so retires with nothing to drop
-leave at one per cycle. The ``mmu`` unit test checks both rates with 96 NOPs of 8 contexts over the
-32 tags, each retired as its result returns, and with 8 contexts that each load four limbs and add
-them to themselves in the next micro-operation, which must find the loaded versions.
+retire in the cycle in which the current one sends its last step. A retire whose slot record holds
+no limb (NOP, FENCE, JOB_END, or an entry bound while its context was closing) never enters the
+retire queue. Its record is closed at the edge that takes the pulse, through a second close port of
+the slot record, because it has no handle to commit and no charge to return. The stepper therefore
+spends its cycles on limb steps alone, and a stream that is mostly NOPs does not hold up the closing
+of the slots that the bind stepper waits for. The ``mmu`` unit test checks both rates with 96 NOPs
+of 8 contexts over the 32 tags, each retired as its result returns, and with 8 contexts that each
+load four limbs and add them to themselves in the next micro-operation, which must find the loaded
+versions.
 
 The control pipeline runs two lanes side by side, each with a read stage and an update stage in
 front of two reference count stages:
@@ -2592,9 +2597,9 @@ that answer may not have counted the retire.
 
 The quota rule below relies on these rules for the memory manager:
 
-- It applies retire pulses in the order sent, and applies each one before a later binding of the
-  same tag, before the answer to a later reservation request and before a later release of the
-  context (end of job or kill).
+- It applies retire pulses that have limb steps in the order sent, and a pulse with none in its own
+  cycle. It applies each one before a later binding of the same tag, before the answer to a later
+  reservation request and before a later release of the context (end of job or kill).
 - An answer counts the pages of every version whose last reference was dropped by a retire pulse
   sent before the request. It may credit them when the reference drops, or it may hold the answer
   until its release engine has credited them.

@@ -1846,7 +1846,8 @@ binding rates are:
 The memory manager's control pipeline has two lanes that each take one step per cycle. Bind steps
 go in the bind lane. Retires, deferred drops and the unmapping of a closing context share the
 release lane. A retire takes one step per limb, a destination limb that replaces a mapped version
-takes one more to drop the old version, and so does a FREE of a mapped handle. A steady stream of
+takes one more to drop the old version, and so does a FREE of a mapped handle. A retire with nothing
+to bind takes no step and does not wait behind other retires. A steady stream of
 micro-operations with limbs therefore binds one micro-operation per the larger of its bind steps and
 its release steps, for example one per cycle for FREEs of unmapped handles, one every 2 cycles for
 one-limb LOADs over mapped handles and one every 4 cycles for one-limb ADDs whose destination is

@@ -27,6 +27,8 @@ module lmf_mmu_ret (
     output wire [`LMF_TAG_W-1:0] claim_undo_tag,
     output wire                  close_valid,
     output wire [`LMF_TAG_W-1:0] close_tag,
+    output wire                  close_bare_valid,
+    output wire [`LMF_TAG_W-1:0] close_bare_tag,
 
     // unused charge goes back to the context
     output wire                       refund_valid,
@@ -52,17 +54,22 @@ module lmf_mmu_ret (
   localparam [2:0] PH_SCR = 3'd4;
   localparam [2:0] PH_NONE = 3'd5;
 
-  integer               k;
+  integer                k;
 
   // QUEUE
-  // Retires are taken in arrival order, because two commits of one handle must land in order.
-  wire    [STATE_W-1:0] ret_state = slot_state_flat[ret_tag*STATE_W+:STATE_W];
-  wire                  accept = ret_valid && (ret_state == `LMF_MMU_SLOT_BOUND);
-  wire                  queue_valid;
-  wire    [    TAG_W:0] queue_data;
-  wire                  queue_pop;
-  wire                  unused_queue_ready;
-  wire    [        5:0] unused_queue_count;
+  // Retires are taken in arrival order, because two commits of one handle must land in order. A
+  // retire with no limb (NOP, FENCE, JOB_END, or any entry bound while its context was closing)
+  // touches no handle and holds no charge, so its record is closed at once instead, and the stepper
+  // spends no cycle on it.
+  wire    [ STATE_W-1:0] ret_state = slot_state_flat[ret_tag*STATE_W+:STATE_W];
+  wire    [COUNTS_W-1:0] ret_counts = slot_counts_flat[ret_tag*COUNTS_W+:COUNTS_W];
+  wire                   ret_bound = ret_valid && (ret_state == `LMF_MMU_SLOT_BOUND);
+  wire                   accept = ret_bound && (ret_counts != {COUNTS_W{1'b0}});
+  wire                   queue_valid;
+  wire    [     TAG_W:0] queue_data;
+  wire                   queue_pop;
+  wire                   unused_queue_ready;
+  wire    [         5:0] unused_queue_count;
 
   lmf_fifo #(
       .WIDTH(TAG_W + 1),
@@ -79,8 +86,10 @@ module lmf_mmu_ret (
       .count  (unused_queue_count)
   );
 
-  assign claim_ret_valid = accept;
-  assign claim_ret_tag   = ret_tag;
+  assign claim_ret_valid  = accept;
+  assign claim_ret_tag    = ret_tag;
+  assign close_bare_valid = ret_bound && !accept;
+  assign close_bare_tag   = ret_tag;
 
   // UNDO PICK
   reg [SLOTS-1:0] undo;

@@ -27,9 +27,11 @@ module lmf_mmu_slot (
     input wire                  claim_undo_valid,
     input wire [`LMF_TAG_W-1:0] claim_undo_tag,
 
-    // every retire step issued
+    // every retire step issued, or a retire with none
     input wire                  close_valid,
     input wire [`LMF_TAG_W-1:0] close_tag,
+    input wire                  close_bare_valid,
+    input wire [`LMF_TAG_W-1:0] close_bare_tag,
 
     // reservation and allocation
     input wire                  charge_valid,
@@ -85,6 +87,7 @@ module lmf_mmu_slot (
     end else begin
       // STATE
       if (close_valid) state_reg[close_tag] <= `LMF_MMU_SLOT_FREE;
+      if (close_bare_valid) state_reg[close_bare_tag] <= `LMF_MMU_SLOT_FREE;
       if (claim_undo_valid) state_reg[claim_undo_tag] <= `LMF_MMU_SLOT_RETIRING;
       if (claim_ret_valid) state_reg[claim_ret_tag] <= `LMF_MMU_SLOT_RETIRING;
       if (bound_valid) state_reg[bound_tag] <= bound_err ? `LMF_MMU_SLOT_UNDO : `LMF_MMU_SLOT_BOUND;

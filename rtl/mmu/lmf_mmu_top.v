@@ -133,6 +133,8 @@ module lmf_mmu_top #(
   wire [              TAG_W-1:0] claim_undo_tag;
   wire                           close_valid;
   wire [              TAG_W-1:0] close_tag;
+  wire                           close_bare_valid;
+  wire [              TAG_W-1:0] close_bare_tag;
   wire                           charge_valid;
   wire [              TAG_W-1:0] charge_tag;
   wire                           grow_valid;
@@ -159,6 +161,8 @@ module lmf_mmu_top #(
       .claim_undo_tag  (claim_undo_tag),
       .close_valid     (close_valid),
       .close_tag       (close_tag),
+      .close_bare_valid(close_bare_valid),
+      .close_bare_tag  (close_bare_tag),
       .charge_valid    (charge_valid),
       .charge_tag      (charge_tag),
       .grow_valid      (grow_valid),
@@ -325,6 +329,8 @@ module lmf_mmu_top #(
       .claim_undo_tag  (claim_undo_tag),
       .close_valid     (close_valid),
       .close_tag       (close_tag),
+      .close_bare_valid(close_bare_valid),
+      .close_bare_tag  (close_bare_tag),
       .refund_valid    (refund_valid),
       .refund_ctx      (refund_ctx),
       .refund_pages    (refund_pages),
