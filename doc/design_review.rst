@@ -502,3 +502,15 @@ the covering test has not landed or fails, the row says so.
      - The error flag is kept per burst, the data DMA pulses reads and writes on two bits, and the
        streamer pulses key bursts only, beside ``twid_bus_err``.
      - ``top_count_data_slverr``, ``top_count_key_slverr``, ``dv/unit/dma``.
+   * - R6-5
+     - Eight contexts each run passes of one ADD, one FREE of a mapped handle, one MONO, 31 FREEs of
+       unmapped handles and 94 NOPs at 16 lanes. The retire stepper takes a cycle for every retire,
+       so the release side needs 133 cycles for the 128 retires of each context's pass while the bind
+       port needs 131. The retire queue holds 11 entries on average, slots close late, the bind
+       stepper waits for them, and one context dispatches one micro-operation every 8.33 cycles.
+     - medium
+     - A retire with no limb closes its slot record at the edge that takes the pulse and never enters
+       the retire queue. The bind port then sets the pace at 131 cycles per pass, 8.19 cycles per
+       micro-operation of one context, which still misses the 8 cycles of ``top_dispatch_mix_16``.
+     - ``top_dispatch_mix_16`` (known failing, 3,144 cycles for 384), the ``mmu`` unit tests and the
+       control pipeline model, in which a FENCE retire closes its slot at once.

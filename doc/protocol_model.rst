@@ -406,7 +406,9 @@ The model follows these rules of the RTL:
   which it pops when it enters S0. The scoreboard takes the bound entry two
   cycles after the last step has passed S1.
 - The retire stepper takes retires in the order they were sent and loads one
-  the cycle after it arrives. An R_DST carries the commit only if the context
+  the cycle after it arrives. A retire of an entry with no operand (FENCE, or
+  one bound while its context was closing) closes its slot when it arrives and
+  never enters the queue. An R_DST carries the commit only if the context
   is not closing when it enters S0. With the last step the slot closes, and the
   charge that no page took goes back.
 - The sweep engine takes one closing context at a time. It waits while the
@@ -868,7 +870,9 @@ in time or if the checker reports an error or no state count. Its optional
 argument sets the output folder, which is ``build/murphi`` by default. The
 figures below were measured that way with Rumur v2025.02.02 on a shared 8-core
 host, the script limited to 6 cores, at a load average of about 17. The whole
-script took 7 min 15 s, including generation and compilation.
+script took 7 min 15 s, including generation and compilation. The
+``mmu_ctl_pipeline`` row comes from a later run of that model alone, with the
+same commands and three verifier threads.
 
 .. list-table::
    :header-rows: 1
@@ -893,9 +897,9 @@ script took 7 min 15 s, including generation and compilation.
      - no error
    * - mmu_ctl_pipeline
      - stuttering
-     - 1,320,813
-     - 7,717,502
-     - 164 s
+     - 1,254,535
+     - 7,331,604
+     - 63 s
      - no error
    * - key_twiddle_slots
      - stuttering

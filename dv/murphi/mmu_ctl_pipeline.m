@@ -893,14 +893,10 @@ begin
   return !ent[c][i].has_dst | ent[c][i].op = OP_FREE & !commit;
 end;
 
--- The slot closes with its last retire step, and the charge that no page
--- took goes back.
-procedure finish_retire();
-var c: ctx_t;
-    i: pos_t;
+-- The slot closes with its last retire step, or at once for a retire with no
+-- step, and the charge that no page took goes back.
+procedure close_slot(c: ctx_t; i: pos_t);
 begin
-  c := ret_at.ctx;
-  i := ret_at.pos;
   if ent[c][i].charged & !ent[c][i].paged then
     give_back(c, 1);
   endif;
@@ -914,6 +910,11 @@ begin
   undefine ent[c][i].paged;
   undefine ent[c][i].tries;
   undefine ent[c][i].peak;
+end;
+
+procedure finish_retire();
+begin
+  close_slot(ret_at.ctx, ret_at.pos);
   undefine ret_at;
   undefine ret_phase;
   undefine ret_commit;
@@ -1716,7 +1717,12 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
       load_retire();
     endif;
     if !isundefined(retire_reg.ctx) then
-      push_retire(retire_reg.ctx, retire_reg.pos);
+      if ent[retire_reg.ctx][retire_reg.pos].has_src
+         | ent[retire_reg.ctx][retire_reg.pos].has_dst then
+        push_retire(retire_reg.ctx, retire_reg.pos);
+      else
+        close_slot(retire_reg.ctx, retire_reg.pos);
+      endif;
     endif;
     undefine retire_reg;
     if !isundefined(sent.ctx) then
