@@ -1,6 +1,5 @@
 Design review
-=============
-
+======
 The architecture plan was reviewed before design work by reviewers who had no part in it and who got only
 the requirements and the plan. Each finding below is a concrete failing case worked through the plan. The
 table keeps the case, its severity, the fix now in the design (or the reason for none) and the test or run
@@ -514,3 +513,16 @@ the covering test has not landed or fails, the row says so.
        its last binding is released.
      - Case with two fills held 4,000 cycles in ``dv/unit/key``.
        ``dma_ids`` proof with dropped fills. The twiddle slot model is updated but not run.
+=======
+   * - R6-5
+     - Eight contexts each run passes of one ADD, one FREE of a mapped handle, one MONO, 31 FREEs of
+       unmapped handles and 94 NOPs at 16 lanes. The retire stepper takes a cycle for every retire,
+       so the release side needs 133 cycles for the 128 retires of each context's pass while the bind
+       port needs 131. The retire queue holds 11 entries on average, slots close late, the bind
+       stepper waits for them, and one context dispatches one micro-operation every 8.33 cycles.
+     - medium
+     - A retire with no limb closes its slot record at the edge that takes the pulse and never enters
+       the retire queue. The bind port then sets the pace at 131 cycles per pass, 8.19 cycles per
+       micro-operation of one context, which still misses the 8 cycles of ``top_dispatch_mix_16``.
+     - ``top_dispatch_mix_16`` (known failing, 3,144 cycles for 384), the ``mmu`` unit tests and the
+       control pipeline model, in which a FENCE retire closes its slot at once.
