@@ -1,5 +1,5 @@
 Design review
-======
+=============
 The architecture plan was reviewed before design work by reviewers who had no part in it and who got only
 the requirements and the plan. Each finding below is a concrete failing case worked through the plan. The
 table keeps the case, its severity, the fix now in the design (or the reason for none) and the test or run
@@ -513,7 +513,6 @@ the covering test has not landed or fails, the row says so.
        its last binding is released.
      - Case with two fills held 4,000 cycles in ``dv/unit/key``.
        ``dma_ids`` proof with dropped fills. The twiddle slot model is updated but not run.
-=======
    * - R6-5
      - Eight contexts each run passes of one ADD, one FREE of a mapped handle, one MONO, 31 FREEs of
        unmapped handles and 94 NOPs at 16 lanes. The retire stepper takes a cycle for every retire,
