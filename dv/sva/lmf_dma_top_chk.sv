@@ -70,7 +70,8 @@ module lmf_dma_top_chk #(
 );
 
   localparam int DATA_IDS = 32;
-  localparam int RING_IDS = 4;
+  localparam int RING_READ_LAST = 63;
+  localparam int RING_WRITE_LAST = 47;
 
   // RESET: no valid or ready while rst_n is low
   always @(posedge clk) begin
@@ -113,16 +114,17 @@ module lmf_dma_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1)
   else $error("partial write strobes");
   a_ids :
-  assert property (@(posedge clk) disable iff (!rst_n) (arvalid |-> arid < 6'd36) and
-      (awvalid |-> awid < 6'd36))
-  else $error("ID outside the data and ring slots");
+  assert property (@(posedge clk) disable iff (!rst_n) (arvalid |-> arid <= RING_READ_LAST) and
+      (awvalid |-> awid <= RING_WRITE_LAST))
+  else $error("ID outside the data and ring IDs");
 
   // BURSTS IN FLIGHT
-  // Data bursts are counted from the address handshake to the last beat or write response. Only
-  // a chunk that reaches a 4 KB boundary puts two bursts on one ID.
+  // Bursts are counted from the address handshake to the last beat or write response, reads and
+  // writes apart. Only a chunk that reaches a 4 KB boundary puts two bursts on one ID.
   int data_out;
   int ring_out;
-  int per_id[64];
+  int per_rd_id[64];
+  int per_wr_id[64];
   int w_beat;
   logic [7:0] w_len_q[$];
 
@@ -134,30 +136,33 @@ module lmf_dma_top_chk #(
       ring_out = 0;
       w_beat   = 0;
       w_len_q.delete();
-      for (int id = 0; id < 64; id++) per_id[id] = 0;
+      for (int id = 0; id < 64; id++) begin
+        per_rd_id[id] = 0;
+        per_wr_id[id] = 0;
+      end
     end else begin
       delta_data = 0;
       delta_ring = 0;
       if (arvalid && arready) begin
         if (arid < DATA_IDS) delta_data++;
         else delta_ring++;
-        per_id[arid]++;
+        per_rd_id[arid]++;
       end
       if (awvalid && awready) begin
         if (awid < DATA_IDS) delta_data++;
         else delta_ring++;
-        per_id[awid]++;
+        per_wr_id[awid]++;
         w_len_q.push_back(awlen);
       end
       if (rvalid && rready && rlast) begin
         if (rid < DATA_IDS) delta_data--;
         else delta_ring--;
-        per_id[rid]--;
+        per_rd_id[rid]--;
       end
       if (bvalid && bready) begin
         if (bid < DATA_IDS) delta_data--;
         else delta_ring--;
-        per_id[bid]--;
+        per_wr_id[bid]--;
       end
       data_out = data_out + delta_data;
       ring_out = ring_out + delta_ring;
@@ -182,24 +187,31 @@ module lmf_dma_top_chk #(
   a_data_limit :
   assert property (@(posedge clk) disable iff (!rst_n) data_out <= DATA_IDS)
   else $error("more than 32 data bursts in flight");
-  a_ring_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_out <= RING_IDS)
-  else $error("more than 4 ring bursts in flight");
+  a_ring_one_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid && arready && arid >= DATA_IDS |-> per_rd_id[arid] == 0) and
+      (awvalid && awready && awid >= DATA_IDS |-> per_wr_id[awid] == 0))
+  else $error("second ring burst on a ring ID");
   a_r_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready |-> per_id[rid] > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready |-> per_rd_id[rid] > 0)
   else $error("read data on an ID with nothing in flight");
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> per_id[bid] > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> per_wr_id[bid] > 0)
   else $error("write response on an ID with nothing in flight");
   a_r_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && per_id[rid] > 0 |-> rready)
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && per_rd_id[rid] > 0 |-> rready)
   else $error("read data held off on an ID with a burst in flight");
   a_b_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && per_id[bid] > 0 |-> bready)
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && per_wr_id[bid] > 0 |-> bready)
   else $error("write response held off on an ID with a burst in flight");
   a_id_reuse :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && arready |-> per_id[arid] < 2)
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && arready |-> per_rd_id[arid] < 2)
   else $error("read ID used by more than one chunk");
+  a_data_id_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid && arready && arid < DATA_IDS |-> per_wr_id[arid] == 0) and
+      (awvalid && awready && awid < DATA_IDS |-> per_rd_id[awid] == 0))
+  else $error("data ID used by a read and a write at once");
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dma_idle |-> data_out == 0 && ring_out == 0
       && w_len_q.size() == 0)

@@ -74,9 +74,9 @@ module lmf_top_chk #(
 
   localparam int IDS = 64;
   localparam int DATA_SLOTS = 32;
-  localparam int RING_SLOTS = 4;
   localparam int KEY_SLOTS = 32;
-  localparam logic [5:0] RING_ID_LAST = 6'd35;
+  localparam logic [5:0] RING_READ_LAST = 6'd63;
+  localparam logic [5:0] RING_WRITE_LAST = 6'd47;
   localparam logic [5:0] KEY_ID_LAST = 6'd31;
   localparam logic [2:0] BEAT_SIZE = 3'd6;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -304,9 +304,10 @@ module lmf_top_chk #(
 
   a_data_id_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (m_axi_data_awvalid -> m_axi_data_awid <= RING_ID_LAST) &&
-                   (m_axi_data_arvalid -> m_axi_data_arid <= RING_ID_LAST))
-  else $error("data master ID above %0d", RING_ID_LAST);
+                   (m_axi_data_awvalid -> m_axi_data_awid <= RING_WRITE_LAST) &&
+                   (m_axi_data_arvalid -> m_axi_data_arid <= RING_READ_LAST))
+  else $error("data master ID above %0d for a write or %0d for a read", RING_WRITE_LAST,
+              RING_READ_LAST);
 
   a_key_id_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -422,6 +423,17 @@ module lmf_top_chk #(
       end
 
       // addresses
+      // A ring ID carries one burst at a time.
+      if (m_axi_data_arvalid && m_axi_data_arready && m_axi_data_arid >= DATA_SLOTS) begin
+        a_ring_read_single :
+        assert (data_rd_lengths[m_axi_data_arid].size() == 0)
+        else $error("second ring read on ID %0d", m_axi_data_arid);
+      end
+      if (m_axi_data_awvalid && m_axi_data_awready && m_axi_data_awid >= DATA_SLOTS) begin
+        a_ring_write_single :
+        assert (data_wr_bursts[m_axi_data_awid].size() == 0)
+        else $error("second ring write on ID %0d", m_axi_data_awid);
+      end
       if (m_axi_data_arvalid && m_axi_data_arready)
         data_rd_lengths[m_axi_data_arid].push_back(int'(m_axi_data_arlen));
       if (m_axi_data_awvalid && m_axi_data_awready) begin
@@ -437,11 +449,6 @@ module lmf_top_chk #(
       assert (bursts(0, DATA_SLOTS - 1, 1, 0) <= DATA_SLOTS)
       else
         $error("%0d data bursts in flight, limit %0d", bursts(0, DATA_SLOTS - 1, 1, 0), DATA_SLOTS);
-      a_ring_slots :
-      assert (bursts(DATA_SLOTS, IDS - 1, 1, 0) <= RING_SLOTS)
-      else
-        $error("%0d ring bursts in flight, limit %0d", bursts(DATA_SLOTS, IDS - 1, 1, 0),
-               RING_SLOTS);
       a_key_slots :
       assert (bursts(0, IDS - 1, 0, 1) <= KEY_SLOTS)
       else $error("%0d key bursts in flight, limit %0d", bursts(0, IDS - 1, 0, 1), KEY_SLOTS);

@@ -120,7 +120,7 @@ module lmf_dma_top #(
   localparam CODE_BEAT_W = BEAT_WORDS * `LMF_CODE_W;
   localparam PAGES_W = CHUNK_PAGES * `LMF_PAGE_W;
   localparam AW_W = ID_W + `LMF_ADDR_W + `LMF_AXI_LEN_W + BUFFER_W + 4 + 5 + 1 + 2;
-  localparam R_W = 1 + 2 + BUFFER_W + 4 + 2 + 1 + 1 + 1 + `LMF_AXI_DATA_W + 2 + 1;
+  localparam R_W = 1 + `LMF_CTX_W + 1 + BUFFER_W + 4 + 2 + 1 + 1 + 1 + `LMF_AXI_DATA_W + 2 + 1;
   localparam [5:0] CREDITS_MAX = IDS;
   localparam [4:0] FULL_BEATS = CHUNK_BEATS;
 
@@ -224,7 +224,7 @@ module lmf_dma_top #(
   wire r_head_valid;
   wire [R_W-1:0] r_head;
   wire r_in;
-  wire [1:0] r_head_slot;
+  wire [`LMF_CTX_W:0] r_head_ring_id;
   wire [`LMF_AXI_DATA_W-1:0] r_head_data;
   wire [1:0] r_head_resp;
   wire r_head_last;
@@ -463,12 +463,12 @@ module lmf_dma_top #(
       .record_load   (record_load),
       .record_data   (record_data),
       .r_valid       (ring_r_valid),
-      .r_slot        (r_head_slot),
+      .r_id          (r_head_ring_id),
       .r_data        (r_head_data),
       .r_last        (r_head_last),
       .r_err         (r_head_resp[1]),
       .b_valid       (ring_b_valid),
-      .b_slot        (b_id_reg[1:0]),
+      .b_ctx         (b_id_reg[`LMF_CTX_W-1:0]),
       .b_err         (b_resp_reg[1]),
       .kill_ctx      (kill_ctx),
       .kill_busy     (ring_kill_busy),
@@ -542,7 +542,7 @@ module lmf_dma_top #(
       .s_ready(r_queue_ready),
       .s_data({
         m_axi_data_rid[`LMF_AXI_ID_W-1],
-        m_axi_data_rid[1:0],
+        m_axi_data_rid[`LMF_CTX_W:0],
         r_in_target,
         r_in_beat[3:0],
         r_in_op,
@@ -562,7 +562,7 @@ module lmf_dma_top #(
   assign m_axi_data_rready = r_queue_ready && rst_n;
   assign r_in = m_axi_data_rvalid && m_axi_data_rready;
   assign r_data_in = r_in && !m_axi_data_rid[`LMF_AXI_ID_W-1];
-  assign {r_head_ring, r_head_slot, r_target, r_beat, r_op, r_done, r_failed, r_dead, r_head_data,
+  assign {r_head_ring, r_head_ring_id, r_target, r_beat, r_op, r_done, r_failed, r_dead, r_head_data,
           r_head_resp, r_head_last} = r_head;
   assign r_pop = r_head_valid;
   assign r_data_pop = r_pop && !r_head_ring;

@@ -59,8 +59,7 @@
 `define LMF_AXI_LEN_W       8
 `define LMF_BURST_BEATS     16     // 1 KB burst
 `define LMF_DATA_SLOTS      32     // data bursts in flight, IDs 0 to 31
-`define LMF_RING_SLOTS      4      // ring traffic, IDs 32 to 35
-`define LMF_RING_ID_BASE    32
+`define LMF_RING_ID_BASE    32     // ring reads 32 to 63, records 32 to 47
 `define LMF_KEY_SLOTS       32
 `define LMF_AXIL_ADDR_W     16
 `define LMF_AXIL_DATA_W     32

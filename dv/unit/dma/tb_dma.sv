@@ -15,7 +15,9 @@ module tb_dma;
   localparam OP_BASE = 32'h40000;
   localparam RING_READ_BASE = 32'h0;
   localparam RING_WRITE_BASE = 32'h20000;
-  localparam RING_CTX_BASE = 12;
+  localparam RING_CTX_BASE = 10;
+  localparam RING_CTXS = 6;
+  localparam RING_READ_LINES = 128;  // read region of each ring context
   localparam NO_CTX = 16;
 
   localparam KIND_LOAD = 0;
@@ -522,13 +524,15 @@ module tb_dma;
   // RING MODEL
   // ===============================================================================================
   integer ring_enable = 0;
-  integer ring_open[4];
-  integer ring_is_write[4];
-  logic [47:0] ring_addr[4];
-  integer ring_beats[4];
-  integer ring_got[4];
-  logic [511:0] ring_data[4];
+  integer ring_open[RING_CTXS];
+  integer ring_is_write[RING_CTXS];
+  integer ring_kind[RING_CTXS];
+  logic [47:0] ring_addr[RING_CTXS];
+  integer ring_beats[RING_CTXS];
+  integer ring_got[RING_CTXS];
+  logic [511:0] ring_data[RING_CTXS];
   integer ring_done = 0;
+  integer ring_done_ctx[RING_CTXS];
 
   function automatic logic [511:0] random_beat();
     logic [511:0] beat;
@@ -541,7 +545,10 @@ module tb_dma;
     integer first;
     if (!rst_n) begin
       ring_req_valid <= 1'b0;
-      for (int s = 0; s < 4; s++) ring_open[s] = 0;
+      for (int s = 0; s < RING_CTXS; s++) begin
+        ring_open[s] = 0;
+        ring_done_ctx[s] = 0;
+      end
     end else begin
       if (ring_req_valid && ring_req_ready) begin
         ring_req_valid <= 1'b0;
@@ -550,28 +557,30 @@ module tb_dma;
       end
       if (!ring_req_valid || ring_req_ready) begin
         slot = -1;
-        for (int s = 3; s >= 0; s--)
+        for (int s = RING_CTXS - 1; s >= 0; s--)
         if (!ring_open[s] && !(ring_req_valid && ring_req_ctx == s + RING_CTX_BASE)) slot = s;
         if (ring_enable != 0 && slot >= 0 && ($urandom % 100) < 20) begin
           ring_is_write[slot] = ($urandom % 3) == 0;
           ring_got[slot] = 0;
-          // Each slot writes its records to its own quarter of the region, because records of two
-          // slots to one address may land in either order.
+          // Each slot writes its records to its own part of the region, because records of two
+          // slots to one address may land in either order. Each also reads its own part, so that
+          // the reads of one slot can be held.
           if (ring_is_write[slot]) begin
             ring_addr[slot]  = RING_WRITE_BASE + 64 * (256 * slot + $urandom % 256);
             ring_beats[slot] = 1;
             ring_data[slot]  = random_beat();
           end else begin
-            first = $urandom % 1024;
+            first = $urandom % RING_READ_LINES;
             ring_beats[slot] = 1 + $urandom % 16;
             if ((first % 64) + ring_beats[slot] > 64)
               first = first - (first % 64) + 64 - ring_beats[slot];
-            ring_addr[slot] = RING_READ_BASE + 64 * first;
+            ring_addr[slot] = RING_READ_BASE + 64 * (RING_READ_LINES * slot + first);
           end
+          ring_kind[slot] = ring_is_write[slot] ? 2 : $urandom % 2;
           ring_req_valid <= 1'b1;
           ring_req_write <= ring_is_write[slot];
           ring_req_ctx   <= 4'(slot + RING_CTX_BASE);
-          ring_req_kind  <= ring_is_write[slot] ? 2'd2 : 2'($urandom % 2);
+          ring_req_kind  <= 2'(ring_kind[slot]);
           ring_req_addr  <= ring_addr[slot];
           ring_req_beats <= 5'(ring_beats[slot]);
           ring_req_wdata <= ring_data[slot];
@@ -585,7 +594,7 @@ module tb_dma;
     logic [511:0] expect_beat;
     if (rst_n && ring_rsp_valid) begin
       slot = ring_rsp_ctx - RING_CTX_BASE;
-      if (slot < 0 || slot > 3 || !ring_open[slot]) begin
+      if (slot < 0 || slot >= RING_CTXS || !ring_open[slot]) begin
         fail($sformatf("ring response for context %0d", ring_rsp_ctx));
       end else begin
         if (ring_rsp_err) fail("ring response with an error");
@@ -600,13 +609,31 @@ module tb_dma;
           if (ring_rsp_last != (ring_got[slot] == ring_beats[slot] - 1)) fail("ring last beat");
         end
         ring_got[slot] = ring_got[slot] + 1;
+        if (ring_rsp_kind != 2'(ring_kind[slot])) fail("ring response kind");
         if (ring_rsp_last) begin
           ring_open[slot] = 0;
           ring_done = ring_done + 1;
+          ring_done_ctx[slot] = ring_done_ctx[slot] + 1;
         end
       end
     end
   end
+
+  function automatic bit ring_busy();
+    ring_busy = 0;
+    for (int s = 0; s < RING_CTXS; s++) if (ring_open[s]) ring_busy = 1;
+  endfunction
+
+  // Ring reads go on ID 32 + 16 kind + context and records on write ID 32 + context.
+  task automatic check_ring_id(input logic [5:0] id, input bit write);
+    integer slot;
+    integer kind;
+    slot = (id - 32) % 16 - RING_CTX_BASE;
+    kind = (id - 32) / 16;
+    if (slot < 0 || slot >= RING_CTXS || !ring_open[slot] || ring_is_write[slot] != write ||
+        (write ? kind != 0 : kind != ring_kind[slot]))
+      fail($sformatf("ring %s on ID %0d", write ? "write" : "read", id));
+  endtask
 
   // ===============================================================================================
   // BUS MONITOR
@@ -651,7 +678,7 @@ module tb_dma;
         ctx = ctx_of_addr(araddr);
         if ((arid >= 32) != (ctx == NO_CTX))
           fail($sformatf("read burst at %h on ID %0d", araddr, arid));
-        if (arid > 35) fail("read ID above the ring slots");
+        if (arid >= 32) check_ring_id(arid, 0);
         rd_ctx_q[arid][rd_q_tail[arid]%8] = ctx;
         rd_q_tail[arid]++;
         out_rd[ctx]++;
@@ -668,6 +695,7 @@ module tb_dma;
         ctx = ctx_of_addr(awaddr);
         if ((awid >= 32) != (ctx == NO_CTX))
           fail($sformatf("write burst at %h on ID %0d", awaddr, awid));
+        if (awid >= 32) check_ring_id(awid, 1);
         if (awaddr + 64 * awlen >= forbid_lo && awaddr <= forbid_hi)
           fail($sformatf("write burst at %h covers a poisoned row", awaddr));
         wr_ctx_q[awid][wr_q_tail[awid]%8] = ctx;
@@ -785,9 +813,7 @@ module tb_dma;
     integer start;
     ring_enable = 0;
     start = cycle;
-    while ((ring_open[0] || ring_open[1] || ring_open[2] || ring_open[3] || ring_req_valid)
-           && cycle - start < 20000)
-      @(posedge clk);
+    while ((ring_busy() || ring_req_valid) && cycle - start < 20000) @(posedge clk);
   endtask
 
   // The acknowledge does not wait for bursts on the bus, and those left are shown in ctx_bursts
@@ -1125,6 +1151,37 @@ module tb_dma;
     if (b_held != 0) fail($sformatf("write responses held off for %0d cycles", b_held));
     $display("tb_dma: loads and stores behind a slow scratchpad write port done at cycle %0d",
              cycle);
+
+    // ---- ring reads of four contexts held by memory, records and reads of two more
+    // Each of the four held contexts keeps one read on the bus for 4,000 cycles. The other two
+    // must keep finishing ring requests, reads and records, meanwhile.
+    u_mem.set_latency(5, 40);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    for (int s = 0; s < 4; s++)
+      u_mem.hold_range(s, RING_READ_BASE + 64 * RING_READ_LINES * s,
+                       RING_READ_BASE + 64 * RING_READ_LINES * (s + 1) - 1, 4000);
+    tag_a = cycle;
+    ring_enable = 1;
+    tag_c = 0;
+    while (tag_c < 4 && cycle - tag_a < 3000) begin
+      @(posedge clk);
+      tag_c = 0;
+      for (int s = 0; s < 4; s++) if (ring_open[s] && !ring_is_write[s]) tag_c++;
+    end
+    if (tag_c != 4) fail("ring reads of four contexts not all held");
+    tag_b = ring_done_ctx[4] + ring_done_ctx[5];
+    tag_a = cycle;
+    wait_cycles(1000);
+    for (int s = 0; s < 4; s++) if (!ring_open[s]) fail("held ring read returned early");
+    tag_b = ring_done_ctx[4] + ring_done_ctx[5] - tag_b;
+    if (tag_b < 20)
+      fail($sformatf("%0d ring requests of other contexts in 1,000 cycles beside four held reads",
+                     tag_b));
+    wait_ring_quiet();
+    wait_idle();
+    for (int s = 0; s < 4; s++) u_mem.clear_hold(s);
+    $display("tb_dma: %0d ring requests of two contexts in 1,000 cycles beside four held reads, done at cycle %0d",
+             tag_b, cycle);
 
     if (u_mem.protocol_errors != 0) fail("memory model saw protocol errors");
     if (errors == 0)
