@@ -70,7 +70,7 @@ Command flow
 ------------
 
 1. The host programs a context and writes its tail doorbell. The context manager fetches descriptors
-   through the ring slots of the data DMA into a per-context queue.
+   through the ring port of the data DMA into a per-context queue.
 2. JOB_BEGIN joins the admission queue after its context's previous job has completed. Admission reserves
    the declared peak from the free pool in arrival order across contexts, then fetches the parameter
    block into the context's slot in the expander.
@@ -135,7 +135,7 @@ Faults and containment
 The reliability unit sequences a context kill. The context stops fetching, the expander and
 scoreboard drop its queued work, and every unit stops the context's operation at its next row and
 acknowledges. No acknowledge of the context manager, the expander or the scoreboard waits for a ring
-slot, a window slot or another context's dispatch. The DMA and the streamer complete the context's operations as aborted once only bursts
+burst, a window slot or another context's dispatch. The DMA and the streamer complete the context's operations as aborted once only bursts
 on the bus are left, mark those bursts discard and acknowledge without waiting for them. The memory
 manager then returns the context's pages a block of 8 per cycle. A kill therefore never waits for
 memory, and the kills of several contexts follow one another, each within a few hundred cycles.
@@ -1760,8 +1760,8 @@ it started has finished. EXOKAY is treated as OKAY.
 Burst and ID allocation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-IDs 0 to 31 carry data bursts and IDs 32 to 35 carry ring bursts, so ring traffic never takes a
-data slot.
+IDs 0 to 31 carry data bursts and IDs 32 and up carry ring bursts, so ring traffic never takes a
+data ID (see Ring port).
 
 - A data ID is taken when its chunk is handed to the address channel and freed by the handshake
   of the chunk's last read beat, or by its last write response. The lowest free ID is used.
@@ -1785,7 +1785,7 @@ of its operation, whose table entry stays allocated until the last burst of the 
 drained, even when the operation has completed under a kill. Late beats therefore always find their
 operation and its discard mark.
 
-Each ring ID has a slot with the requesting context and kind.
+A ring ID names its context and kind by itself, so ring bursts need no table.
 
 Row buffers
 ~~~~~~~~~~~
@@ -1835,18 +1835,44 @@ Ordering
 - Write bursts leave in address-channel order, and the write data channel sends their beats in
   the same order. Write data may be offered before its address is accepted.
 - Ring responses go out in arrival order. A read beat uses the response port in the cycle after
-  it is accepted. A record's write response waits while read beats use the port.
+  it is accepted. A record's write response waits while read beats use the port, and waiting
+  record responses go out lowest context first.
 
 Ring port
 ~~~~~~~~~
 
-The ring port takes one request at a time into a holding register and gives it a free ring slot.
-``ring_req_ready`` is low while the register is full or all four slots are busy. A read of 1 to 16
-beats becomes one burst on ID ``32 + slot``. Each returned beat is passed on as one
-``ring_rsp_valid`` pulse with the slot's context and kind, ``ring_rsp_last`` on the last beat and
-``ring_rsp_err`` for SLVERR or DECERR. A record write becomes a one-beat write burst, and its
-write response is passed on as one pulse with ``ring_rsp_last`` set. A record's data waits in its
-own register, so only one record can be between its address and its data beat.
+Every ring burst has an ID of its own context and kind, so a burst that memory holds delays no
+other context's fetches or records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - traffic of context c
+     - AXI ID
+   * - descriptor fetch
+     - read ID ``32 + c``
+   * - parameter block fetch
+     - read ID ``48 + c``
+   * - completion record
+     - write ID ``32 + c``
+
+The context manager never has two requests of one kind outstanding for a context. A descriptor
+fetch waits for the last beat of the previous one, a parameter fetch for the previous block, and a
+record for the response of the previous record. A context that is killed starts no new fetch and
+no new record until its fault record has been answered, and that record waits for the context's
+bursts. An ID therefore carries at most one burst, and the port keeps one busy bit per ID.
+
+The port takes one request at a time into a holding register. ``ring_req_ready`` is high whenever
+the register is empty, whatever other ring bursts are on the bus. A read of 1 to 16 beats becomes
+one burst, and each returned beat is passed on as one ``ring_rsp_valid`` pulse with the context and
+kind taken from its ID, ``ring_rsp_last`` on the last beat and ``ring_rsp_err`` for SLVERR or DECERR.
+A record becomes a one-beat write burst. Its write response sets a bit of its context and is passed
+on as one pulse with ``ring_rsp_last`` set. A record's data waits in its own register, so only one
+record can be between its address and its data beat. A request in the holding register waits only
+for its address channel, and a record also for the record data register.
+
+The port has 32 read busy bits, 16 write busy bits and 32 bits of waiting record responses with
+their error flags, that is 80 flops beside the holding register.
 
 Kill
 ~~~~
@@ -1890,7 +1916,9 @@ and one credit, and other operations continue on the rest.
 
 ``kill_ack`` is formed in a register from two conditions: every operation of ``kill_ctx`` has
 completed and no ring request of it waits for its address handshake. Bursts on the bus are not
-waited for. They are shown in ``ctx_bursts`` until they drain, write responses included, and the
+waited for. The ring port frees nothing at a kill. A ring read of the context held by memory keeps
+its ID and its bit in ``ctx_bursts`` until its last beat, whose data the context manager drops, and
+a record in flight at the kill still passes its write response on. They are shown in ``ctx_bursts`` until they drain, write responses included, and the
 context manager holds the fault record until the context's bit is low. The registered answer
 counts only while ``kill_valid`` is still high with the same ``kill_ctx``.
 
@@ -1924,6 +1952,9 @@ Requests that meet
    * - a ring request of a context being killed
      - it is served, the acknowledge waits only for its address handshake, and ``ctx_bursts``
        stays high until its response has been passed on
+   * - ring reads of killed or live contexts held by memory
+     - other contexts' fetches and records go on, each context's fault record waits only for its
+       own ring bursts
    * - kill while memory holds reads of the context
      - the load completes ``ST_ABORTED`` and the kill is acknowledged within a few cycles, its entry
        is freed, other contexts' operations proceed, and ``ctx_bursts`` falls after the last held
@@ -1998,7 +2029,10 @@ Verification
        another context's load and store run to completion before they return (acknowledged in
        4 cycles, at most 200 allowed); a translation error; reset in mid-traffic and an operation in the first
        cycle after reset; four loads and four stores with ring traffic, 8 cycles of latency and
-       scratchpad writes granted one cycle in ten. Read data and write responses must be taken
+       scratchpad writes granted one cycle in ten; one ring read of each of four contexts held by
+       memory for 4,000 cycles while two more contexts must finish at least 20 ring requests in
+       1,000 cycles (48 measured). Ring traffic comes from six contexts, and every ring ID and
+       response kind is checked. Read data and write responses must be taken
        on the cycle they are offered throughout.
      - Verilator, Icarus
    * - ``dv/unit/dma_rate``
@@ -2018,11 +2052,12 @@ The testbench also checks in every cycle that ``ctx_bursts`` is high for every c
 burst on the bus, and that it is low once the DMA is idle.
 
 The checkers in ``dv/sva`` cover the five AXI channels (handshake hold, burst shape, 4 KB
-boundary, write strobes, ``WLAST``, IDs, at most 32 data and 4 ring bursts, no ID reused while in
-flight, nothing valid or ready in reset, idle with nothing in flight), the translation and
-scratchpad handshakes, the staged-chunk handshake, the ID table, the operation table, the row
-drain and the landing queue (no row lands on a full queue, the count stays within the depth, and a
-row that is not taken stays). The FIFO and skid checkers of the common library are bound as well.
+boundary, write strobes, ``WLAST``, IDs, at most 32 data bursts, one burst per ring ID, no data ID
+reused while in flight, nothing valid or ready in reset, idle with nothing in flight), the
+translation and scratchpad handshakes, the staged-chunk handshake, the ID table, the operation
+table, the row drain and the landing queue (no row lands on a full queue, the count stays within
+the depth, and a row that is not taken stays). The FIFO and skid checkers of the common library are
+bound as well.
 Only ``dv/unit/dma_rate`` runs at a lane count where the landing queue is one register row.
 
 Known limits

@@ -370,9 +370,8 @@ the covering test has not landed or fails, the row says so.
        and STORE. Held ring bursts of killed contexts can likewise hold all four ring slots.
      - high
      - A killed operation's entry is freed while its bursts drain, and the ID table marks those bursts
-       dead. The ring slots are not changed, because each is its own AXI ID and a new burst would
-       wait behind the dead one. Listed in the known issues.
-     - ``top_kill_held_loads_live``, ``dv/unit/dma``, ``dv/unit/key``. The ring slots are not tested.
+       dead. Ring bursts have IDs of their own context (R6-3).
+     - ``top_kill_held_loads_live``, ``dv/unit/dma``, ``dv/unit/key``. Ring bursts as in R6-3.
    * - R4-6
      - FAULT_CLEAR written while the context still drains: the reliability unit releases the context at the
        write while the context manager ignores it, and a late error response of the dead job then
@@ -446,7 +445,7 @@ the covering test has not landed or fails, the row says so.
      - A completion record write of an earlier job is in flight when its context is killed. Freeing its
        ring slot at the kill would lose the write response or the record.
      - high
-     - Ring slots are not freed at a kill, and the context manager still writes a queued record.
+     - Ring IDs are not freed at a kill, and the context manager still writes a queued record.
      - Not tested.
    * - R5-4
      - A killed context's entry in a scoreboard offer register waits for a unit that is busy with other
@@ -476,13 +475,13 @@ the covering test has not landed or fails, the row says so.
      - The fault record of a context with no bursts needs a ring slot, and live contexts' held reads can
        hold all four ring slots.
      - medium
-     - None yet. Listed in the known issues.
-     - Not tested.
+     - See R6-3.
+     - See R6-3.
    * - R5-9
      - A ring slot whose ID still carries a dead read is given to a new request while clean slots are free.
      - medium
-     - Slots whose ID still carries a dead burst are skipped when a free slot is picked.
-     - Not tested.
+     - No ring ID is shared between contexts since R6-3, so no free ID is picked.
+     - See R6-3.
    * - R5-10
      - A twiddle slot in DROP waits for its dead fill, and the streamer holds one table request at a time.
      - medium
@@ -502,3 +501,16 @@ the covering test has not landed or fails, the row says so.
      - The error flag is kept per burst, the data DMA pulses reads and writes on two bits, and the
        streamer pulses key bursts only, beside ``twid_bus_err``.
      - ``top_count_data_slverr``, ``top_count_key_slverr``, ``dv/unit/dma``.
+   * - R6-3
+     - Ring reads held by memory, of killed or of live contexts, keep the four ring slots of the data
+       DMA. Four of them stop every other context's descriptor fetches and fault records, so a fault
+       record waits for other contexts' bursts.
+     - high
+     - Ring bursts go on IDs of their context and kind: descriptor fetches on read ID 32 + c, parameter
+       fetches on read ID 48 + c and records on write ID 32 + c. A context has at most one request
+       of each kind outstanding, and a killed one starts none until its fault record, which waits for
+       its own bursts, so an ID never carries two bursts. Nothing is freed at a kill, so a record in
+       flight still returns its response (R5-3).
+     - ``dv/unit/dma`` (one ring read of each of four contexts held 4,000 cycles while two more
+       finish 48 ring requests in 1,000 cycles), checkers for one burst per ring ID in
+       ``lmf_dma_top_chk`` and ``lmf_top_chk``. No top-level test holds ring reads.

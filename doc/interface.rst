@@ -185,8 +185,10 @@ AXI masters
 Both masters issue only INCR bursts of 64-byte beats (``axsize`` 6, ``axburst`` 1) with ``axlen`` at most
 15, ``axcache`` 3 and ``axprot`` 0. A burst never crosses a 4 KB boundary. Write strobes are all ones.
 
-- The data master keeps at most 32 data bursts in flight on IDs 0 to 31 and at most 4 ring bursts
-  (descriptors, parameter blocks, completion records) on IDs 32 to 35.
+- The data master keeps at most 32 data bursts in flight on IDs 0 to 31. Ring traffic has IDs of its
+  own, one burst at a time on each. Context c fetches descriptors on read ID ``32 + c`` and parameter
+  blocks on read ID ``48 + c``, and writes its completion records on write ID ``32 + c``. A ring burst
+  that memory holds therefore never delays another context's ring traffic.
 - The key master is read only and keeps at most 32 bursts in flight on IDs 0 to 31.
 - Read data of different IDs may return in any order and interleaved. Both masters accept read data and
   write responses at any time after they issue the address.

@@ -647,7 +647,8 @@ table in the cycle after the kill, and from then on only the ID table tracks the
 discarded and their ends and errors never reach the operation table.
 
 Ring traffic (``lmf_ctx_top`` and ``lmf_dma_top``). Descriptor fetches, parameter block fetches and
-completion records use the ring slots (AXI IDs ``RING_ID_BASE`` and up) and never a data slot.
+completion records use ring IDs of their context and kind (AXI IDs ``RING_ID_BASE`` and up) and
+never a data ID.
 
 .. list-table::
    :header-rows: 1
@@ -704,6 +705,10 @@ completion records use the ring slots (AXI IDs ``RING_ID_BASE`` and up) and neve
      - dma to ctx
      - 1
      - the beat or write response carried SLVERR or DECERR
+
+The context and kind of a request name its AXI ID, so the context manager keeps at most one request
+of each kind outstanding per context, from ``ring_req_valid`` to its last response pulse. After a
+kill the context makes no new request until its fault record has been answered.
 
 Control path
 ------------

@@ -258,10 +258,11 @@ Checker
   Register responses are always OKAY and answer a request each.
 - Every burst is INCR with 64-byte beats, ``axlen`` at most 15, ``axcache`` 3, ``axprot`` 0, a
   64-byte aligned address and no 4 KB crossing. Write strobes are all ones.
-- Data master IDs are 0 to 35 and key master IDs 0 to 31. A burst is in flight from its address to
-  its last read beat or its write response, and one ID can hold several, as a chunk that reaches a
-  4 KB boundary does. Reads and writes are counted apart. At most 32 data bursts (IDs 0 to 31),
-  4 ring bursts (IDs 32 to 35) and 32 key bursts are in flight.
+- Data master read IDs are 0 to 63, its write IDs 0 to 47 and key master IDs 0 to 31. A burst is in
+  flight from its address to its last read beat or its write response, and one ID can hold several,
+  as a chunk that reaches a 4 KB boundary does. Reads and writes are counted apart. At most 32 data
+  bursts (IDs 0 to 31) and 32 key bursts are in flight, and a ring ID (32 and up) holds at most one
+  burst.
 - The bursts of one ID complete in issue order. ``RLAST`` comes on beat ``ARLEN + 1`` of the oldest
   read open on the ID, and a write response answers the oldest write open on its ID, whose last data
   beat must have gone.

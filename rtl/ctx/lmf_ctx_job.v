@@ -509,8 +509,8 @@ module lmf_ctx_job (
 
   // KILL
   // The acknowledge is registered, so it is only shown for the context it was computed for. A ring
-  // request of the context at the port is not waited for, because the ring slots can all be held by
-  // other contexts' bursts. It is served unchanged, and the fault record waits for it instead.
+  // request of the context at the port is not waited for, because the address channel behind the
+  // port can be slow. It is served unchanged, and the fault record waits for it instead.
   reg  [CTX_W-1:0] kill_last_reg;
   reg              ack_reg;
   reg  [CTX_W-1:0] ack_ctx_reg;

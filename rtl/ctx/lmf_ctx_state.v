@@ -457,8 +457,8 @@ module lmf_ctx_state (
   // The enqueue is raised in S_CHECK only, where a new kill always wins. Its kill term is taken
   // straight from the kill input so that the dispatch event never reaches the admission queue.
   assign enq = state_enq && !(kill_hit && !killed_reg);
-  // A kill that finds an earlier job's record due is acknowledged while the record waits for the
-  // ring, because the ring slots can all be held by other contexts' bursts.
+  // A kill that finds an earlier job's record due is acknowledged while the record waits, because
+  // a full completion ring can hold the record for any time.
   assign ack_ok = (in_dead || ((state_reg == S_REC) && killed_reg)) && !rel_dead_reg &&
       !rel_sent_reg && !desc_busy;
 

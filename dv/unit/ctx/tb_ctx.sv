@@ -345,7 +345,7 @@ module tb_ctx;
   integer slot_err_beat[0:SLOTS-1];
   integer max_latency = 60;
   integer ready_pct = 70;
-  reg ring_hold = 1'b0;  // every ring slot held by another context's bursts
+  reg ring_hold = 1'b0;  // the ring port takes no request
   integer desc_err_pct[0:CTXS-1];
   integer force_prm_err[0:CTXS-1];
   integer force_rec_err[0:CTXS-1];

@@ -68,6 +68,7 @@ module tb_dma_rate;
   reg                                     ring_req_valid = 1'b0;
   wire                                    ring_req_ready;
   reg                                     ring_req_write = 1'b0;
+  reg  [                             3:0] ring_req_ctx = '0;
   reg  [                             1:0] ring_req_kind = '0;
   reg  [                            47:0] ring_req_addr = '0;
   reg  [                             4:0] ring_req_beats = '0;
@@ -153,7 +154,7 @@ module tb_dma_rate;
       .ring_req_valid    (ring_req_valid),
       .ring_req_ready    (ring_req_ready),
       .ring_req_write    (ring_req_write),
-      .ring_req_ctx      (4'd9),
+      .ring_req_ctx      (ring_req_ctx),
       .ring_req_kind     (ring_req_kind),
       .ring_req_addr     (ring_req_addr),
       .ring_req_beats    (ring_req_beats),
@@ -318,6 +319,8 @@ module tb_dma_rate;
   end
 
   // RING TRAFFIC: a descriptor fetch, a parameter fetch or a record every RING_PERIOD cycles
+  // The requests rotate over the 16 contexts, so that, as from the context manager, no context has
+  // two requests of one kind outstanding.
   integer ring_requests = 0;
   integer ring_enable = 0;
   integer ring_beats = 0;
@@ -333,6 +336,7 @@ module tb_dma_rate;
       if (!ring_req_valid && ring_enable != 0 && cycle % RING_PERIOD == 0) begin
         ring_req_valid <= 1'b1;
         ring_req_write <= (ring_requests % 3 == 2);
+        ring_req_ctx <= 4'(ring_requests % 16);
         ring_req_kind <= 2'(ring_requests % 3);
         ring_req_addr <= RING_BASE + 48'h1000 * (ring_requests % 16);
         ring_req_beats <= (ring_requests % 3 == 0) ? 5'd16 : ((ring_requests % 3 == 1) ? 5'd5 : 5'd1);
