@@ -513,4 +513,6 @@ the covering test has not landed or fails, the row says so.
        flight still returns its response (R5-3).
      - ``dv/unit/dma`` (one ring read of each of four contexts held 4,000 cycles while two more
        finish 48 ring requests in 1,000 cycles), checkers for one burst per ring ID in
-       ``lmf_dma_top_chk`` and ``lmf_top_chk``. No top-level test holds ring reads.
+       ``lmf_dma_top_chk`` and ``lmf_top_chk``. ``top_kill_ring_held`` (four contexts' ring reads
+       held 16,000 cycles: a fifth context's fault record 1,323 cycles after its abort, a live
+       context's job 12,244 cycles against 12,242 alone).
