@@ -1314,6 +1314,123 @@ the watchdog's kill reaches context 8 116 cycles after its count reaches the bud
 record reads 8,316), while the kill of context 9 is under way. Its pages and the aborted
 contexts' still came back in time.
 
+Memory manager lanes
+~~~~~~~~~~~~~~~~~~~~
+
+The unit test ``mmu_lanes`` drives ``lmf_mmu_top`` alone (128 pages, 64 lanes, four pages per limb)
+and times binds and retires so that a bind step and a retire step on one version enter the control
+pipeline's bind and release lanes in the same cycle. It was written from the unit boundaries note
+and the testbenches of the other ``mmu`` tests, without reading the RTL.
+
+The ports do not show when a step enters its lane, so we take the entry cycles from the documented
+timing. A bind step enters the bind lane 4 cycles before its ``bound_valid`` (unit boundaries note),
+and a retire step enters the release lane in the cycle after its pulse when no deferred drop or
+sweep step is ahead of it (protocol model note, Control pipeline model). The test first binds one STORE on the idle unit, which is bound 5 cycles after its transfer,
+so the two steps meet when the retire pulse comes at the edge of the bind transfer. Every case is
+then run with the retire pulse from 4 cycles before to 4 cycles after that edge, so that a design
+whose lane latencies differ from the documented ones by up to 4 cycles is still met in one of the
+nine runs. The log prints each run's bind,
+bound and retire edges and the two entry cycles, and the test fails unless every case met in at
+least one run.
+
+A reference model in the testbench keeps the latest and committed word of every handle, a count
+per version and the pages of every version. The test checks:
+
+- after every edge, that ``free_pages`` is never above the pages that no model version holds, so no
+  page returns while a reference remains;
+- once the unit is quiet, that ``free_pages`` equals the model's count, and that the owner lookup
+  gives the model's owner, context and committed bit for the pages of every version of the case
+  (for every page at the end of each case);
+- every source translation against the pages of the version that the model bound, every
+  destination allocation against pages that no live version holds, and every bind result against
+  the model's mapping;
+- every reservation answer against the model's page count and the context's peak, with no
+  ``flt_valid`` or ``fatal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - bind step
+     - retire step beside it
+     - result required
+   * - commit, source
+     - STORE of h (increment of v)
+     - commit of v's writer, which drops the old committed v0 to zero
+     - v0's pages return, v stays, the STORE translates to v's pages
+   * - discard, source
+     - STORE of h (increment of v)
+     - discard of v's writer, so the count goes from 2 to 2
+     - v stays until the STORE retires and a FREE of h drops the latest word
+   * - reader, source
+     - STORE of h
+     - retire of the last older reader of v, v mapped by the latest word alone
+     - v stays until a FREE of h and the new reader's retire
+   * - reader, source, commit
+     - STORE of h
+     - retire of an older reader of a committed v
+     - the new reader translates to v's pages
+   * - replace, reader
+     - LOAD of h, which puts the committed v in the deferred drop queue
+     - retire of a reader of v
+     - v keeps its committed reference until the new writer commits
+   * - replace, last reader
+     - LOAD of h with v mapped by the latest word alone
+     - retire of the last reader of v
+     - the later of the deferred drop and the retire releases v
+   * - free, commit
+     - FREE of h
+     - commit of h's writer, which drops v0 to zero
+     - v0 returns, v stays until the FREE retires, a later STORE of h is refused as unmapped
+   * - free, discard
+     - FREE of h
+     - discard of h's writer, so both lanes drop v's last two references
+     - v returns, the committed v0 stays until the FREE retires
+
+Three longer parts follow. In the waves, eight micro-operations (LOAD, STORE, COPY, ADD and FREE
+on a pair of handles) are bound back to back while the eight of the wave before retire one per
+cycle beside them, with the retires starting 0 to 3 cycles after the binds, 20 waves for each
+start (640 micro-operations). Writers commit in program order and one in eight is discarded. Every
+source is mapped at its point in program order, because a refused bind faults its context and
+nothing younger of that context issues (see ``mmu_failed_bind`` below). Then a job release and a
+kill of one context holding eight committed limbs (the kill also with a bound writer and reader,
+discarded after it starts) run beside 24 waves of another context, and every page of the first
+must come back while the second's versions stay. The bound checkers of ``sva.f`` run in the
+Verilator build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - Verilator
+     - Icarus
+   * - runs whose two steps met in one cycle, one per case at the calibrated offset
+     - 8 of 72
+     - 8 of 72
+   * - job release beside the other context's waves, transfer to ``jrel_done``
+     - 314 cycles
+     - 343 cycles
+   * - kill beside them, start to ``kill_ack``
+     - 358 cycles
+     - 338 cycles
+   * - simulated cycles, simulation time
+     - 25,694, 1 s
+     - 26,604, 9 s
+
+The two simulators draw different random waves from the same seed, so their figures differ. All
+checks passed in both.
+
+The test does not cover a double error in a control RAM found by both lanes in one cycle, because
+the ports give no way to make one. Nor can it choose version numbers, so whether the other
+context's 40 to 72 binds during a sweep reach every bank of the counts is not known.
+
+``mmu_failed_bind`` checks that a bind refused for an unmapped source leaves its destination as it
+was (a COPY and an ADD into unmapped handles, and a COPY into a committed one, each followed after
+its result by a STORE of the destination). It fails and is listed in ``dv/known_failing.txt``. The
+STOREs of the two unmapped destinations are bound, and the STORE of the committed one is bound to a
+version without pages, whose translation fails. No page is lost, and a job release afterwards
+returns every page.
+
 Status
 ------
 
@@ -3494,7 +3611,7 @@ The same rules run as concurrent SVA in the bound checkers:
      - ``rel``
    * - ``lmf_mmu_ctl_chk``
      - ``a_sweep_passed``, ``a_sweep_goes``
-     - ``mmu``, ``mmu_release``, ``mmu_kill_*``, ``mmu_cex_*``
+     - ``mmu``, ``mmu_release``, ``mmu_kill_*``, ``mmu_cex_*``, ``mmu_lanes``, ``mmu_failed_bind``
    * - ``lmf_mmu_sweep_chk``
      - ``a_one_step_per_handle``, ``a_one_sweep_ahead``, ``a_ack_after_sweep``, ``a_ack_when_clean``
      - the same
