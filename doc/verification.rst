@@ -1386,6 +1386,10 @@ per version and the pages of every version. The test checks:
      - FREE of h
      - discard of h's writer, so both lanes drop v's last two references
      - v returns, the committed v0 stays until the FREE retires
+   * - source, replace
+     - STORE of h, and LOAD of h in the next cycle, with v mapped by the latest word alone
+     - retire of the last older reader of v
+     - the increment lands before the deferred drop, and v stays until the STORE retires
 
 Three longer parts follow. In the waves, eight micro-operations (LOAD, STORE, COPY, ADD and FREE
 on a pair of handles) are bound back to back while the eight of the wave before retire one per
@@ -1405,8 +1409,8 @@ Verilator build.
      - Verilator
      - Icarus
    * - runs whose two steps met in one cycle, one per case at the calibrated offset
-     - 8 of 72
-     - 8 of 72
+     - 9 of 81
+     - 9 of 81
    * - job release beside the other context's waves, transfer to ``jrel_done``
      - 314 cycles
      - 343 cycles
@@ -1414,8 +1418,8 @@ Verilator build.
      - 358 cycles
      - 338 cycles
    * - simulated cycles, simulation time
-     - 25,694, 1 s
-     - 26,604, 9 s
+     - 27,301, 1 s
+     - 28,231, 9 s
 
 The two simulators draw different random waves from the same seed, so their figures differ. All
 checks passed in both.

@@ -19,7 +19,7 @@ module tb_mmu_lanes;
   localparam QDEPTH = 64;
   localparam NONE = -1;
   localparam SPREAD = 4;  // retire offsets tried on each side of the meeting offset
-  localparam CASES = 8;
+  localparam CASES = 9;
 
   localparam [7:0] OP_NOP = 8'h00, OP_FREE = 8'h02, OP_ADD = 8'h10, OP_COPY = 8'h17, OP_LOAD = 8'h50,
       OP_STORE = 8'h51;
@@ -908,6 +908,50 @@ module tb_mmu_lanes;
     end
   endtask
 
+  // A source bind of v and, in the next cycle, a destination bind that replaces v, with v mapped by
+  // the latest word and one older reader alone. The older reader retires beside the source bind.
+  // The increment must land before the deferred drop of the latest word, and v must stay until
+  // the new reader retires.
+  task automatic case_source_then_replace(input integer offset);
+    integer h, w, r1, r2, w2, v, base, bind_step, ret_step;
+    begin
+      fresh_handle(h);
+      bind_op(CTX_A, OP_LOAD, h, 0, w);
+      writer_pages(w);
+      v = sl_vd[w];
+      retire_op(w, 0);
+      bind_op(CTX_A, OP_STORE, 0, h, r1);
+      repeat (10) @(posedge clk);
+      take_tag(r2);
+      take_tag(w2);
+      base = cycle + 8;
+      bind_at(r2, make_uop(CTX_A, OP_STORE, 0, h, 0), base);
+      bind_at(w2, make_uop(CTX_A, OP_LOAD, h, 0, 0), base + 1);
+      ret_at(r1, 1, base + offset);
+      wait_bound(r2);
+      wait_bound(w2);
+      wait_retired(r1);
+      bind_step = sl_bound_at[r2] - 4;
+      ret_step = sl_ret_at[r1] + 1;
+      if ((sl_take_at[r2] != base) || (sl_take_at[w2] != base + 1)) fail("binds not taken back to back");
+      if (bind_step == ret_step) met[8] = met[8] + 1;
+      if (meet_log)
+        $display("%0s source, replace offset %0d: binds at %0d and %0d, bound at %0d and %0d, retire at %0d%0s",
+                 NAME, offset, sl_take_at[r2], sl_take_at[w2], sl_bound_at[r2], sl_bound_at[w2], sl_ret_at[r1],
+                 (bind_step == ret_step) ? ", same cycle as the source step" : "");
+      if (sl_v0[r2] != v) fail("source bind did not name the replaced version");
+      settle(0);
+      own_version(v);
+      retire_op(w2, 0);
+      settle(0);
+      own_version(v);
+      retire_op(r2, 1);
+      free_handle(CTX_A, h);
+      settle(0);
+      own_version(v);
+    end
+  endtask
+
   task automatic run_case(input integer id, input integer offset);
     case (id)
       0: case_commit_beside_source(offset);
@@ -917,7 +961,8 @@ module tb_mmu_lanes;
       4: case_replace_beside_reader(offset);
       5: case_replace_beside_last_reader(offset);
       6: case_free_beside_commit(offset);
-      default: case_free_beside_discard(offset);
+      7: case_free_beside_discard(offset);
+      default: case_source_then_replace(offset);
     endcase
   endtask
 
