@@ -1391,7 +1391,7 @@ per version and the pages of every version. The test checks:
      - retire of the last older reader of v
      - the increment lands before the deferred drop, and v stays until the STORE retires
 
-Three longer parts follow. In the waves, eight micro-operations (LOAD, STORE, COPY, ADD and FREE
+Longer parts follow. In the waves, eight micro-operations (LOAD, STORE, COPY, ADD and FREE
 on a pair of handles) are bound back to back while the eight of the wave before retire one per
 cycle beside them, with the retires starting 0 to 3 cycles after the binds, 20 waves for each
 start (640 micro-operations). Writers commit in program order and one in eight is discarded. Every
@@ -1399,7 +1399,12 @@ source is mapped at its point in program order, because a refused bind faults it
 nothing younger of that context issues (see ``mmu_failed_bind`` below). Then a job release and a
 kill of one context holding eight committed limbs (the kill also with a bound writer and reader,
 discarded after it starts) run beside 24 waves of another context, and every page of the first
-must come back while the second's versions stay. The bound checkers of ``sva.f`` run in the
+must come back while the second's versions stay. Both are then run again beside a stream of LOADs
+of one handle of the other context, each retired with commit as soon as it is bound, with up to 16
+in flight. Every LOAD replaces the version before it, so the release lane takes a deferred drop
+and a retire step per LOAD, and the deferred drops go ahead of the sweep. The release and the kill
+must each end within the 5,000 cycles in which the specification returns a faulted context's
+pages. The bound checkers of ``sva.f`` run in the
 Verilator build.
 
 .. list-table::
@@ -1417,9 +1422,12 @@ Verilator build.
    * - kill beside them, start to ``kill_ack``
      - 358 cycles
      - 338 cycles
+   * - job release and kill beside the LOAD stream
+     - 773 and 772 cycles (301 and 299 LOADs)
+     - 774 and 773 cycles (301 and 299 LOADs)
    * - simulated cycles, simulation time
-     - 27,301, 1 s
-     - 28,231, 9 s
+     - 31,062, 1 s
+     - 32,017, 15 s
 
 The two simulators draw different random waves from the same seed, so their figures differ. All
 checks passed in both.

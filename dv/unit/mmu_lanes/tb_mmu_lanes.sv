@@ -441,11 +441,22 @@ module tb_mmu_lanes;
   end
 
   // SCOREBOARD TASKS
+  // the next slot in turn that holds nothing
+  function integer slot_open(input integer tag);
+    slot_open = !sl_busy[tag] || sl_retired[tag] || (sl_bound[tag] && sl_err[tag]);
+  endfunction
+
   task automatic take_tag(output integer tag);
+    integer tries;
     begin
+      tries = 0;
+      while (!slot_open(next_tag) && (tries < SLOTS)) begin
+        next_tag = (next_tag + 1) % SLOTS;
+        tries = tries + 1;
+      end
       tag = next_tag;
       next_tag = (next_tag + 1) % SLOTS;
-      if (sl_busy[tag] && !(sl_retired[tag] || (sl_bound[tag] && sl_err[tag]))) fail("testbench reused a busy slot");
+      if (!slot_open(tag)) fail("testbench found no free slot");
       sl_busy[tag] = 1;
       sl_bound[tag] = 0;
       sl_retired[tag] = 0;
@@ -1059,7 +1070,37 @@ module tb_mmu_lanes;
     end
   endtask
 
-  task automatic release_beside_waves(input integer kill);
+  // LOADs of one handle back to back, each retired with commit as soon as it is bound, while
+  // sweep_on is high. Every LOAD replaces the version before it, so the release lane gets a
+  // deferred drop and a retire step for each.
+  integer sweep_on = 0;
+  integer stream_binds = 0;
+
+  task automatic load_stream(input integer cx, input integer h);
+    integer issued, retired, t;
+    integer ring[0:31];
+    begin
+      issued = 0;
+      retired = 0;
+      while (sweep_on || (retired < issued)) begin
+        @(posedge clk);
+        if (sweep_on && (issued - retired < 16)) begin
+          take_tag(t);
+          ring[issued%32] = t;
+          bind_at(t, make_uop(cx, OP_LOAD, h, 0, 0), 0);
+          issued = issued + 1;
+        end
+        if ((retired < issued) && sl_bound[ring[retired%32]]) begin
+          ret_at(ring[retired%32], 1, 0);
+          retired = retired + 1;
+        end
+      end
+      stream_binds = stream_binds + issued;
+      repeat (10) @(posedge clk);
+    end
+  endtask
+
+  task automatic release_beside_waves(input integer kill, input integer stream);
     integer w, r, v, start, done_at, binds_before, waited;
     begin
       fill_context(CTX_A, 100, 8);
@@ -1069,9 +1110,11 @@ module tb_mmu_lanes;
         bind_op(CTX_A, OP_STORE, 0, 101, r);
       end
       settle(0);
-      binds_before = wave_binds;
+      binds_before = stream ? stream_binds : wave_binds;
+      sweep_on = 1;
       fork
-        waves(CTX_B, 20, 21, 24, PEAK_B, 1);
+        if (stream) load_stream(CTX_B, 22);
+        else waves(CTX_B, 20, 21, 24, PEAK_B, 1);
         begin
           repeat (30) @(posedge clk);
           start = cycle;
@@ -1105,16 +1148,20 @@ module tb_mmu_lanes;
             if (!jrel_done) fail("job release never done");
           end
           done_at = cycle;
-          sweep_binds = wave_binds - binds_before;
-          $display("%0s: %0s of context %0d took %0d cycles beside %0d binds of context %0d", NAME,
-                   kill ? "kill" : "job release", CTX_A, done_at - start, sweep_binds, CTX_B);
+          sweep_on = 0;
+          sweep_binds = (stream ? stream_binds : wave_binds) - binds_before;
+          $display("%0s: %0s of context %0d took %0d cycles beside %0s of context %0d", NAME,
+                   kill ? "kill" : "job release", CTX_A, done_at - start, stream ? "a LOAD stream" : "waves", CTX_B);
           if (live_of(CTX_A) != 0) fail("context still holds versions in the model");
         end
       join
       settle(1);
       if (used_pages(CTX_A) != 0) fail("released context still owns pages in the model");
+      if (stream) $display("%0s: the LOAD stream bound %0d LOADs", NAME, stream_binds - binds_before);
+      else $display("%0s: the waves bound %0d micro-operations", NAME, sweep_binds);
       free_handle(CTX_B, 20);
       free_handle(CTX_B, 21);
+      free_handle(CTX_B, 22);
       settle(1);
       admit(CTX_A, PEAK_A);
     end
@@ -1191,8 +1238,10 @@ module tb_mmu_lanes;
     $display("%0s: waves bound %0d micro-operations with %0d translations", NAME, wave_binds, wave_translations);
 
     // RELEASE AND KILL SWEEPS BESIDE ANOTHER CONTEXT
-    release_beside_waves(0);
-    release_beside_waves(1);
+    release_beside_waves(0, 0);
+    release_beside_waves(1, 0);
+    release_beside_waves(0, 1);
+    release_beside_waves(1, 1);
 
     repeat (20) @(posedge clk);
     if (live_pages != 0) fail("the model still holds pages at the end");
