@@ -1323,15 +1323,15 @@ pipeline's bind and release lanes in the same cycle. It was written from the uni
 and the testbenches of the other ``mmu`` tests, without reading the RTL.
 
 The ports do not show when a step enters its lane, so we take the entry cycles from the documented
-timing. A bind step enters the bind lane 4 cycles before its ``bound_valid`` (unit boundaries note),
-and a retire step enters the release lane in the cycle after its pulse when no deferred drop or
-sweep step is ahead of it (protocol model note, Control pipeline model). The test first binds one STORE on the idle unit, which is bound 5 cycles after its transfer,
-so the two steps meet when the retire pulse comes at the edge of the bind transfer. Every case is
-then run with the retire pulse from 4 cycles before to 4 cycles after that edge, so that a design
-whose lane latencies differ from the documented ones by up to 4 cycles is still met in one of the
-nine runs. The log prints each run's bind,
-bound and retire edges and the two entry cycles, and the test fails unless every case met in at
-least one run.
+timing. A bind step enters the bind lane 4 cycles before its ``bound_valid`` (unit boundaries
+note), and a retire step enters the release lane in the cycle after its pulse when no deferred drop
+or sweep step is ahead of it (protocol model note, Control pipeline model). The test first binds
+one STORE on the idle unit, which is bound 5 cycles after its transfer, so the two steps meet when
+the retire pulse comes at the edge of the bind transfer. Every case is then run with the retire
+pulse from 4 cycles before to 4 cycles after that edge, so that a design whose lane latencies
+differ from the documented ones by up to 4 cycles is still met in one of the nine runs. The log
+prints each run's bind, bound and retire edges and the two entry cycles, and the test fails unless
+every case met in at least one run.
 
 A reference model in the testbench keeps the latest and committed word of every handle, a count
 per version and the pages of every version. The test checks:
@@ -1340,7 +1340,7 @@ per version and the pages of every version. The test checks:
   page returns while a reference remains;
 - once the unit is quiet, that ``free_pages`` equals the model's count, and that the owner lookup
   gives the model's owner, context and committed bit for the pages of every version of the case
-  (for every page at the end of each case);
+  (for every page after the nine runs of each case);
 - every source translation against the pages of the version that the model bound, every
   destination allocation against pages that no live version holds, and every bind result against
   the model's mapping;
@@ -1371,7 +1371,8 @@ per version and the pages of every version. The test checks:
      - retire of an older reader of a committed v
      - the new reader translates to v's pages
    * - replace, reader
-     - LOAD of h, which puts the committed v in the deferred drop queue
+     - LOAD of h, which sends the latest word's reference to the committed v to the deferred drop
+       queue
      - retire of a reader of v
      - v keeps its committed reference until the new writer commits
    * - replace, last reader
@@ -1404,8 +1405,7 @@ of one handle of the other context, each retired with commit as soon as it is bo
 in flight. Every LOAD replaces the version before it, so the release lane takes a deferred drop
 and a retire step per LOAD, and the deferred drops go ahead of the sweep. The release and the kill
 must each end within the 5,000 cycles in which the specification returns a faulted context's
-pages. The bound checkers of ``sva.f`` run in the
-Verilator build.
+pages. The bound checkers of ``sva.f`` run in the Verilator build.
 
 .. list-table::
    :header-rows: 1
@@ -1434,7 +1434,7 @@ checks passed in both.
 
 The test does not cover a double error in a control RAM found by both lanes in one cycle, because
 the ports give no way to make one. Nor can it choose version numbers, so whether the other
-context's 40 to 72 binds during a sweep reach every bank of the counts is not known.
+context's binds during a sweep (40 to 301) reach every bank of the counts is not known.
 
 ``mmu_failed_bind`` checks that a bind refused for an unmapped source leaves its destination as it
 was (a COPY and an ADD into unmapped handles, and a COPY into a committed one, each followed after
