@@ -441,7 +441,7 @@ module tb_mmu_lanes;
   end
 
   // SCOREBOARD TASKS
-  // the next slot in turn that holds nothing
+  // a slot with no binding left
   function integer slot_open(input integer tag);
     slot_open = !sl_busy[tag] || sl_retired[tag] || (sl_bound[tag] && sl_err[tag]);
   endfunction
@@ -980,7 +980,8 @@ module tb_mmu_lanes;
   // WAVES OF ONE HANDLE PAIR
   // Eight micro-operations on two handles of one context are bound back to back while the eight of
   // the wave before retire one per cycle beside them. Writers commit in program order, and one in
-  // eight is discarded.
+  // eight is discarded. A source that is unmapped at its point in program order is turned into a
+  // LOAD, because a refused bind faults its context.
   integer wave_binds = 0;
   integer wave_translations = 0;
 
