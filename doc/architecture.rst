@@ -2495,9 +2495,10 @@ front of two reference count stages:
 
 - The bind lane takes the bind steps (``B_SRC``, ``B_DST``, ``B_SCR``). It reads and writes the
   latest word of the handle table, writes the bind table and raises or sets reference counts.
-- The release lane takes deferred drops first, then sweep steps and retire steps (``R_SRC``,
-  ``R_DST``, ``R_SCR``) in turns. It reads the bind table, reads and writes the committed word, and
-  lowers reference counts. A sweep step also reads and clears the latest word.
+- The release lane takes deferred drops first, then retire steps (``R_SRC``, ``R_DST``,
+  ``R_SCR``), and sweep steps in the cycles that no retire step takes. It reads the bind table,
+  reads and writes the committed word, and lowers reference counts. A sweep step also reads and
+  clears the latest word.
 
 The handle table keeps the latest and committed words in separate RAMs per context bank, so each
 lane has its own ports. A sweep step uses the latest bank of a context whose bind steps have all

@@ -502,3 +502,13 @@ the covering test has not landed or fails, the row says so.
      - The error flag is kept per burst, the data DMA pulses reads and writes on two bits, and the
        streamer pulses key bursts only, beside ``twid_bus_err``.
      - ``top_count_data_slverr``, ``top_count_key_slverr``, ``dv/unit/dma``.
+   * - R6-1
+     - A context runs a chain of dependent ADDs while another is killed. The sweep and the retire steps
+       take turns in the release lane, so each retire of the chain ends two cycles later, its page comes
+       back later and the next ADD gets its pages one reservation retry (4 cycles) later. Every ADD
+       that retires during a sweep takes 122 cycles instead of 118.
+     - medium
+     - Retire steps go ahead of sweep steps. A waiting sweep step still goes once four retire steps
+       have passed it, so beside a steady stream of retire steps a sweep takes one step in five cycles
+       rather than one in two.
+     - ``top_kill_four_held``, ``top_kill_mixed_causes``, the ``mmu_sweep_hold`` proof.

@@ -398,8 +398,9 @@ release lane side by side.
 
 The model follows these rules of the RTL:
 
-- One step enters S0 per cycle. Deferred drops go first. The sweep engine and
-  the two steppers then take turns, retire steps ahead of bind steps.
+- One step enters S0 per cycle. Deferred drops go first, then retire steps.
+  The SWEEP goes ahead of bind steps, and behind retire steps until one retire
+  step has passed it. The RTL lets four retire steps pass.
 - The bind stepper takes one micro-operation from the port when it is idle and
   opens its slot. If the context is closing at that moment, the slot records
   no operand and no step is sent. A writer's B_DST waits for a version number,

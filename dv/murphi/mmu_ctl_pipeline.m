@@ -162,7 +162,7 @@ var
   forward: ctx_t;                         -- handle row written by S1 in the last cycle
   rd: count_step_t;
   s2: count_step_t;
-  sweep_turn: boolean;
+  sweep_passed: boolean;                 -- a retire step went past the waiting SWEEP
   bind_at: slot_ref_t;                    -- bind stepper
   bind_phase: bind_phase_t;
   ret_at: slot_ref_t;                     -- retire stepper
@@ -938,12 +938,12 @@ begin
   endif;
 end;
 
--- One step enters S0 per cycle. Deferred drops go first, then the sweep and
--- the window steps take turns, retire steps ahead of bind steps.
+-- One step enters S0 per cycle. Deferred drops go first, then retire steps.
+-- The SWEEP goes ahead of bind steps, and behind retire steps until one of
+-- them has passed it.
 procedure issue_step(var next: step_t);
 var c: ctx_t;
     i: pos_t;
-    window_any: boolean;
 begin
   undefine next;
   if drop_count > 0 then
@@ -953,15 +953,13 @@ begin
     pop_drop();
     return;
   endif;
-  window_any := ret_step_valid() | bind_step_valid();
-
-  if sweep_step_valid() & (sweep_turn | !window_any) then
+  if sweep_step_valid() & (sweep_passed | !ret_step_valid()) then
     next.kind := K_SWEEP;
     next.ctx := engine_ctx;
     job[engine_ctx].sweep := SW_DONE;
     undefine engine_ctx;
     undefine engine;
-    sweep_turn := false;
+    sweep_passed := false;
     return;
   endif;
 
@@ -983,7 +981,9 @@ begin
       next.free := ent[c][i].op = OP_FREE;
       finish_retire();
     endif;
-    sweep_turn := true;
+    if sweep_step_valid() then
+      sweep_passed := true;
+    endif;
     return;
   endif;
 
@@ -1008,7 +1008,6 @@ begin
       endif;
       bind_phase := B_DRAIN;
     endif;
-    sweep_turn := true;
   endif;
 end;
 
@@ -1403,7 +1402,7 @@ begin
   undefine forward;
   undefine rd;
   undefine s2;
-  sweep_turn := false;
+  sweep_passed := false;
   undefine bind_at;
   undefine bind_phase;
   undefine ret_at;

@@ -182,19 +182,20 @@ module lmf_mmu_ctl #(
 
   // ISSUE
   // The bind lane takes one bind step per cycle. The release lane takes deferred drops first, then
-  // the sweep and retire steps take turns.
-  // The sweep of a large context frees versions faster than the release engine walks them. It
-  // waits while more than RELQ_SWEEP versions are queued, because a full queue would close the
-  // release lane to every other context and put their freed pages behind the whole sweep. After
-  // SWEEP_HOLD retire steps taken past a waiting sweep step, that step goes anyway, so a steady
-  // stream of other contexts' retires cannot hold a kill off for long.
+  // retire steps, then sweep steps.
+  // Retire steps go ahead of the sweep, because the next writer of a running context waits for the
+  // pages they free, so a kill would otherwise slow every other context. The sweep of a large
+  // context also frees versions faster than the release engine walks them. It waits while more
+  // than RELQ_SWEEP versions are queued, because a full queue would close the release lane to every
+  // other context and put their freed pages behind the whole sweep. After SWEEP_HOLD retire steps
+  // taken past a waiting sweep step, that step goes anyway, so a steady stream of other contexts'
+  // retires cannot hold a kill off for long.
   // A sweep step may run beside bind steps, because a context's handle bank is only swept after
   // its last bind step has left the bind lane, and it takes no bind step until the sweep ends.
   reg               b_s0_valid_reg;
   reg  [STEP_W-1:0] b_s0_step_reg;
   reg               r_s0_valid_reg;
   reg  [STEP_W-1:0] r_s0_step_reg;
-  reg               sweep_turn_reg;
   reg  [       2:0] sweep_held_reg;  // retire steps taken past the waiting sweep step
   wire              sweep_due = (sweep_held_reg == SWEEP_HOLD);
   wire              relq_room = relq_count <= (RELQ_DEPTH - RELQ_CREDIT);
@@ -204,7 +205,7 @@ module lmf_mmu_ctl #(
   wire              drop_any = decq_valid || sweepq_valid;
   wire              take_dec = release_open && drop_any;
   wire              window_room = release_open && !drop_any;
-  wire              sweep_go = sweep_turn_reg || !ret_step_valid;
+  wire              sweep_go = sweep_due || !ret_step_valid;
   wire              take_sweep = window_room && sweep_room && sweep_step_valid && sweep_go;
   wire              take_ret = window_room && !take_sweep && ret_step_valid;
   wire              take_bind = !init_busy_reg && decq_room && bind_step_valid;
@@ -232,7 +233,6 @@ module lmf_mmu_ctl #(
       b_s0_step_reg  <= {STEP_W{1'b0}};
       r_s0_valid_reg <= 1'b0;
       r_s0_step_reg  <= {STEP_W{1'b0}};
-      sweep_turn_reg <= 1'b0;
       sweep_held_reg <= 3'd0;
     end else begin
       b_s0_valid_reg <= take_bind;
@@ -242,9 +242,6 @@ module lmf_mmu_ctl #(
       if (take_dec) r_s0_step_reg <= dec_step;
       else if (take_sweep) r_s0_step_reg <= sweep_step;
       else if (take_ret) r_s0_step_reg <= ret_step;
-
-      if (take_sweep) sweep_turn_reg <= 1'b0;
-      else if (take_ret) sweep_turn_reg <= 1'b1;
 
       if (take_sweep || !sweep_step_valid) sweep_held_reg <= 3'd0;
       else if (take_ret && !sweep_due) sweep_held_reg <= sweep_held_reg + 3'd1;
