@@ -773,6 +773,13 @@ module lmf_top_harness #(
         real'(when - retire_log[lo-1]) / real'(retire_log[lo] - retire_log[lo-1]);
   endfunction
 
+  // Whether a counted retire of context ctx (any context for -1) came after cycle when.
+  function automatic bit retired_after(input int ctx, input longint when);
+    for (int k = retire_count - 1; k >= 0 && retire_log[k] > when; k--)
+      if (ctx < 0 || int'(retire_ctx_log[k]) == ctx) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic int retires_plain(input longint from, input longint to);
     int count;
     count = 0;
@@ -799,7 +806,15 @@ module lmf_top_harness #(
     real earlier;
     real later;
     real drop;
+    longint give_up;
     while (cycle < at + window + 1) @(posedge clk);
+
+    // The share of the gap at the end of the window needs the first retire after it.
+    give_up = cycle + window;
+    while (!retired_after(-1, at + window - 1) && cycle < give_up) @(posedge clk);
+    if (!retired_after(-1, at + window - 1))
+      $display("retire %s: no retire within %0d cycles after the window, its last gap counts none", name,
+               window);
     earlier = retires_until(at - 1) - retires_until(at - 1 - window);
     later   = retires_until(at + window - 1) - retires_until(at - 1);
     $display("retire %s: %0d retires in the %0d cycles before cycle %0d, %0d after", name,
@@ -844,7 +859,15 @@ module lmf_top_harness #(
     real earlier;
     real later;
     real drop;
+    longint give_up;
     while (cycle < at + window + 1) @(posedge clk);
+
+    // The share of the gap at the end of the window needs the context's first retire after it.
+    give_up = cycle + window;
+    while (!retired_after(ctx, at + window - 1) && cycle < give_up) @(posedge clk);
+    if (!retired_after(ctx, at + window - 1))
+      $display("retire %s: no retire within %0d cycles after the window, its last gap counts none", name,
+               window);
     earlier = context_retires_until(ctx, at - 1) - context_retires_until(ctx, at - 1 - window);
     later   = context_retires_until(ctx, at + window - 1) - context_retires_until(ctx, at - 1);
     $display("retire %s: context %0d, %.2f retires in the %0d cycles before cycle %0d, %.2f after",
