@@ -1080,7 +1080,8 @@ We measure:
   not counted, nor is context 0. Let R(t) be the number of counted retires up to cycle t, rising
   linearly between two retires. The rate of a window of W cycles from cycle t is (R(t + W - 1) - R(t - 1)) / W, and the
   figure is the percentage by which the rate of the 5,000 cycles from the abort is below the rate of
-  the 5,000 cycles before it. The test fails above 1 %. A plain count of retires in a window changes
+  the 5,000 cycles before it. R at the end of the later window needs the first retire after it, so
+  the check waits for that retire, for at most another window. The test fails above 1 %. A plain count of retires in a window changes
   by one retire, above 1 % here, with the phase of the window, so it is printed but not checked;
 - no pause during the kill. From the abort to ``kill_done``, the longest run of cycles in which the
   scoreboard's bind request waits for the memory manager (``bind_valid`` high, ``bind_ready`` low)
