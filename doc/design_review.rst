@@ -539,3 +539,13 @@ the covering test has not landed or fails, the row says so.
        ``lmf_dma_top_chk`` and ``lmf_top_chk``. ``top_kill_ring_held`` (four contexts' ring reads
        held 16,000 cycles: a fifth context's fault record 1,323 cycles after its abort, a live
        context's job 12,244 cycles against 12,242 alone).
+   * - R6-1
+     - A context runs a chain of dependent ADDs while another is killed. The sweep and the retire steps
+       take turns in the release lane, so each retire of the chain ends two cycles later, its page comes
+       back later and the next ADD gets its pages one reservation retry (4 cycles) later. Every ADD
+       that retires during a sweep takes 122 cycles instead of 118.
+     - medium
+     - Retire steps go ahead of sweep steps. A waiting sweep step still goes once four retire steps
+       have passed it, so beside a steady stream of retire steps a sweep takes one step in five cycles
+       rather than one in two.
+     - ``top_kill_four_held``, ``top_kill_mixed_causes``, the ``mmu_sweep_hold`` proof.
