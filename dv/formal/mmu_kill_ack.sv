@@ -3,20 +3,25 @@
 `include "lmf_mmu_defs.vh"
 
 module lmf_mmu_kill_ack_formal (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  init_done,
-    input wire                  jrel_valid,
-    input wire [`LMF_CTX_W-1:0] jrel_ctx,
-    input wire                  kill_valid,
-    input wire [`LMF_CTX_W-1:0] kill_ctx,
-    input wire                  bind_busy,
-    input wire [`LMF_CTX_W-1:0] bind_busy_ctx,
-    input wire [ `LMF_CTXS-1:0] clean,
-    input wire                  step_ready
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       init_done,
+    input wire                       jrel_valid,
+    input wire [   `LMF_CTX_W-1:0]   jrel_ctx,
+    input wire                       kill_valid,
+    input wire [   `LMF_CTX_W-1:0]   kill_ctx,
+    input wire                       bind_busy,
+    input wire [   `LMF_CTX_W-1:0]   bind_busy_ctx,
+    input wire                       bind_step_take,
+    input wire [`LMF_MMU_STEP_W-1:0] bind_step,
+    input wire [    `LMF_CTXS-1:0]   clean,
+    input wire                       step_ready,
+    input wire [   `LMF_CTX_W-1:0]   watch_ctx,
+    input wire [ `LMF_HANDLE_W-1:0]  watch_handle
 );
 
-  localparam HANDLES = `LMF_HANDLES;
+  localparam CTX_W = `LMF_CTX_W;
+  localparam HANDLE_W = `LMF_HANDLE_W;
 
   wire                       jrel_ready;
   wire                       jrel_done;
@@ -37,6 +42,8 @@ module lmf_mmu_kill_ack_formal (
       .kill_ack      (kill_ack),
       .bind_busy     (bind_busy),
       .bind_busy_ctx (bind_busy_ctx),
+      .bind_step_take(bind_step_take),
+      .bind_step     (bind_step),
       .clean         (clean),
       .closing       (),
       .kill_start    (),
@@ -53,16 +60,28 @@ module lmf_mmu_kill_ack_formal (
   always @(posedge clk) started <= 1'b1;
   always @* if (!started) assume (!rst_n);
 
+  // WATCHED HANDLE
+  // One handle of one context, chosen freely and held for the whole run, stands for all of them.
+  reg [CTX_W-1:0] watch_ctx_held;
+  reg [HANDLE_W-1:0] watch_handle_held;
+
+  always @(posedge clk) begin
+    watch_ctx_held    <= watch_ctx;
+    watch_handle_held <= watch_handle;
+  end
+
+  always @* if (started) assume ((watch_ctx == watch_ctx_held) && (watch_handle == watch_handle_held));
+
   // KILL HANDSHAKE
   // The reliability unit holds a kill and its context until every unit acknowledges.
   reg kill_held;
-  reg [`LMF_CTX_W-1:0] kill_held_ctx;
+  reg [CTX_W-1:0] kill_held_ctx;
   reg init_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       kill_held     <= 1'b0;
-      kill_held_ctx <= {`LMF_CTX_W{1'b0}};
+      kill_held_ctx <= {CTX_W{1'b0}};
       init_seen     <= 1'b0;
     end else begin
       kill_held     <= kill_valid && !kill_ack;
@@ -78,42 +97,70 @@ module lmf_mmu_kill_ack_formal (
     end
   end
 
-  // STEP COUNTS
-  // Steps taken since the kill began, all of them and those of the kill's own sweep.
-  wire      step_take = step_valid && step_ready;
-  wire      kill_step = step_take && u_sweep.engine_kill_reg && (`LMF_MMU_STEP_CTX(step) == kill_ctx);
-  reg [9:0] kill_steps;
-  reg [9:0] all_steps;
-  reg       kill_live;
-  reg       swept_clean;  // the sweep had ended and the context was clean in the cycle before
+  // DESTINATION BINDS
+  // A closing context takes no bind step once its sweep has started, until the close ends.
+  localparam [1:0] E_IDLE = 2'd0;
+  localparam [1:0] E_WAIT = 2'd1;
+  localparam [1:0] E_RUN = 2'd2;
+  wire mark = bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST);
+  wire [CTX_W-1:0] mark_ctx = `LMF_MMU_STEP_CTX(bind_step);
+  wire [HANDLE_W-1:0] mark_handle = `LMF_MMU_STEP_HANDLE(bind_step);
+  wire kill_swept = u_sweep.kill_seen_reg && u_sweep.kill_swept_reg;
+  wire jrel_swept = u_sweep.jrel_busy_reg && u_sweep.jrel_swept_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n || !init_done || !kill_valid || (kill_ctx != kill_held_ctx)) begin
-      kill_steps  <= 10'd0;
-      all_steps   <= 10'd0;
-      kill_live   <= 1'b0;
-      swept_clean <= 1'b0;
-    end else begin
-      kill_live   <= 1'b1;
-      kill_steps  <= kill_steps + {9'd0, kill_step};
-      if (kill_steps != HANDLES) all_steps <= all_steps + {9'd0, step_take};
-      swept_clean <= (kill_steps == HANDLES) && clean[kill_ctx];
+  always @* begin
+    if (started && rst_n && mark) begin
+      assume (!((u_sweep.engine_reg == E_RUN) && (mark_ctx == u_sweep.engine_ctx_reg)));
+      assume (!(kill_swept && (mark_ctx == u_sweep.kill_ctx_reg)));
+      assume (!(jrel_swept && (mark_ctx == u_sweep.jrel_ctx_reg)));
     end
   end
 
+  // STEPS
+  wire step_take = step_valid && step_ready;
+  wire [CTX_W-1:0] step_ctx = `LMF_MMU_STEP_CTX(step);
+  wire [HANDLE_W-1:0] step_handle = `LMF_MMU_STEP_HANDLE(step);
+  wire watch_step = step_take && (step_ctx == watch_ctx) && (step_handle == watch_handle);
+  wire watch_mark = mark && (mark_ctx == watch_ctx) && (mark_handle == watch_handle);
+  reg unswept;  // the watched handle was written and has not been swept since
+  reg stepped;  // the running sweep has stepped the watched handle
+  reg kill_waiting;  // the kill's sweep was pending with the engine idle
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unswept      <= 1'b0;
+      stepped      <= 1'b0;
+      kill_waiting <= 1'b0;
+    end else begin
+      if (watch_step) unswept <= 1'b0;
+      if (watch_mark) unswept <= 1'b1;
+      if (u_sweep.engine_last) stepped <= 1'b0;
+      else if (watch_step) stepped <= 1'b1;
+      kill_waiting <= kill_held && kill_valid && (kill_ctx == kill_held_ctx) && u_sweep.kill_pend_reg &&
+          (u_sweep.engine_reg == E_IDLE);
+    end
+  end
+
+  reg swept_clean;  // the kill's sweep had ended and the context was clean in the cycle before
+
+  always @(posedge clk) begin
+    if (!rst_n || !init_done || !kill_valid || (kill_ctx != kill_held_ctx)) swept_clean <= 1'b0;
+    else swept_clean <= kill_swept && (u_sweep.kill_ctx_reg == kill_ctx) && clean[kill_ctx];
+  end
+
   // INVARIANTS
-  // They tie the step counts to the sweep engine, so that induction closes.
-  localparam [1:0] E_IDLE = 2'd0;
+  // They tie the watched handle to the engine's record, so that induction closes.
   wire engine_on = (u_sweep.engine_reg != E_IDLE);
   wire engine_kill = engine_on && u_sweep.engine_kill_reg;
   wire engine_jrel = engine_on && !u_sweep.engine_kill_reg;
-  wire counting = kill_valid && (kill_ctx == kill_held_ctx);  // the counts go on this cycle
-  wire this_kill = kill_valid && u_sweep.kill_seen_reg && (u_sweep.kill_ctx_reg == kill_ctx);
+  wire watch_in_engine = (u_sweep.engine_reg == E_RUN) && u_sweep.handle_valid_reg &&
+      (u_sweep.engine_ctx_reg == watch_ctx) && (u_sweep.handle_reg == watch_handle);
+  wire watch_written = u_sweep.written_reg[{watch_ctx, watch_handle}];
 
   always @* begin
     if (started && rst_n) begin
       assert (u_sweep.engine_reg != 2'd3);
-      if (u_sweep.kill_pend_reg) assert (u_sweep.kill_seen_reg);
+      if (u_sweep.kill_pend_reg) assert (u_sweep.kill_seen_reg && !u_sweep.kill_swept_reg);
       if (u_sweep.kill_seen_reg && !u_sweep.kill_swept_reg) begin
         assert (kill_held && (kill_held_ctx == u_sweep.kill_ctx_reg));
       end
@@ -123,48 +170,31 @@ module lmf_mmu_kill_ack_formal (
       end
       if (u_sweep.kill_ack_reg) assert (u_sweep.kill_seen_reg && u_sweep.kill_swept_reg);
       if (!init_seen && !init_done) assert (!engine_on && !u_sweep.kill_seen_reg && !u_sweep.jrel_busy_reg);
-      if (!engine_on) assert (u_sweep.handle_reg == 8'd0);
-      if (u_sweep.engine_reg == 2'd1) assert (u_sweep.handle_reg == 8'd0);
+      if (u_sweep.engine_reg != E_RUN) assert (!u_sweep.handle_valid_reg && !stepped);
       if (engine_jrel) assert (u_sweep.jrel_busy_reg && !u_sweep.jrel_pend_reg && !u_sweep.jrel_swept_reg);
+      if (engine_jrel) assert (u_sweep.engine_ctx_reg == u_sweep.jrel_ctx_reg);
       if (u_sweep.jrel_pend_reg) assert (u_sweep.jrel_busy_reg && !u_sweep.jrel_swept_reg);
-      if (u_sweep.jrel_done_reg) assert (u_sweep.jrel_swept_reg);
+      if (u_sweep.jrel_done_reg) assert (u_sweep.jrel_busy_reg && u_sweep.jrel_swept_reg);
       if (u_sweep.jrel_ready_reg) assert (!u_sweep.jrel_busy_reg);
-      if (!kill_live) assert ((kill_steps == 10'd0) && (all_steps == 10'd0) && !swept_clean);
-      if (kill_live && counting) assert (this_kill);
-      if (kill_valid && !u_sweep.kill_seen_reg) assert (!kill_live);
-      if (this_kill) begin
-        assert (kill_ctx == kill_held_ctx || !kill_held);
-        if (u_sweep.kill_pend_reg) begin
-          assert (kill_steps == 10'd0);
-          assert (!engine_kill);
-          assert (!u_sweep.kill_swept_reg);
-          if (engine_jrel) assert (all_steps <= {2'd0, u_sweep.handle_reg});
-          else assert (all_steps <= HANDLES);
-        end else begin
-          assert (engine_kill || u_sweep.kill_swept_reg);
-          if (!u_sweep.kill_swept_reg) assert (all_steps - kill_steps <= HANDLES);
-        end
-        if (engine_kill) begin
-          assert (u_sweep.engine_ctx_reg == kill_ctx);
-          assert (!u_sweep.kill_swept_reg);
-          assert (kill_steps == {2'd0, u_sweep.handle_reg});
-        end
-        if (u_sweep.kill_swept_reg) assert (!engine_kill && (kill_steps == HANDLES));
-      end
-      if (counting && (kill_steps == HANDLES)) assert (this_kill && u_sweep.kill_swept_reg && !u_sweep.kill_pend_reg);
-      if (counting && swept_clean) assert (u_sweep.kill_ack_reg);
+      if (unswept) assert (watch_written || watch_in_engine);
+      if (watch_in_engine) assert (!watch_written);
+      if (stepped) assert ((u_sweep.engine_ctx_reg == watch_ctx) && !watch_written && !watch_in_engine);
+      if (kill_swept && (u_sweep.kill_ctx_reg == watch_ctx)) assert (!watch_written && !watch_in_engine);
+      if (jrel_swept && (u_sweep.jrel_ctx_reg == watch_ctx)) assert (!watch_written && !watch_in_engine);
     end
   end
 
   // PROPERTIES
-  // The kill sweep takes one step per handle, and at most one job release sweep goes ahead of it. The kill is
-  // acknowledged only after it, and in the cycle after the sweep has ended while the context is
-  // clean.
+  // A sweep steps each written handle once, and a kill waits behind at most the one sweep that was
+  // running when it came. A kill is acknowledged, and a job release done, only when every written
+  // handle of the context has been swept, and a kill in the cycle after the sweep has ended while
+  // the context is clean.
   always @* begin
     if (started && rst_n && init_done) begin
-      assert (kill_steps <= HANDLES);
-      if (kill_steps != HANDLES) assert (all_steps - kill_steps <= HANDLES);
-      if (kill_ack) assert (kill_steps == HANDLES);
+      if (watch_step) assert (!stepped);
+      if (kill_waiting && kill_held && kill_valid && (kill_ctx == kill_held_ctx)) assert (engine_kill);
+      if (kill_ack && (kill_ctx == watch_ctx)) assert (!unswept);
+      if (jrel_done && (u_sweep.jrel_ctx_reg == watch_ctx)) assert (!unswept);
       if (kill_held && swept_clean) assert (kill_ack);
     end
   end

@@ -173,16 +173,25 @@ bind lmf_mmu_xlt lmf_mmu_xlt_chk u_lmf_mmu_xlt_chk (
 );
 
 bind lmf_mmu_sweep lmf_mmu_sweep_chk #(
-    .HANDLES(`LMF_HANDLES),
-    .CTX_W  (CTX_W),
-    .CTXS   (CTXS)
+    .HANDLES (`LMF_HANDLES),
+    .HANDLE_W(`LMF_HANDLE_W),
+    .CTX_W   (CTX_W),
+    .CTXS    (CTXS)
 ) u_lmf_mmu_sweep_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .kill_valid(kill_valid),
-    .kill_ctx  (kill_ctx),
-    .kill_ack  (kill_ack),
-    .step_take (step_valid && step_ready),
-    .kill_step (step_valid && step_ready && engine_kill_reg && (engine_ctx_reg == kill_ctx)),
-    .clean     (clean)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .kill_valid (kill_valid),
+    .kill_ctx   (kill_ctx),
+    .kill_ack   (kill_ack),
+    .kill_swept (kill_swept_reg && kill_seen_reg && (kill_ctx_reg == kill_ctx)),
+    .step_take  (step_valid && step_ready),
+    .kill_step  (step_valid && step_ready && engine_kill_reg && (engine_ctx_reg == kill_ctx)),
+    .step_ctx   (engine_ctx_reg),
+    .step_handle(handle_reg),
+    .mark_valid (bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST)),
+    .mark_ctx   (`LMF_MMU_STEP_CTX(bind_step)),
+    .mark_handle(`LMF_MMU_STEP_HANDLE(bind_step)),
+    .engine_run (engine_reg == E_RUN),
+    .engine_ctx (engine_ctx_reg),
+    .clean      (clean)
 );

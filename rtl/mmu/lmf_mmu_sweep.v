@@ -1,4 +1,4 @@
-// Job release and context kill: unmaps every handle of a closing context and reports when it is empty.
+// Release and kill sweep: unmaps the written handles of a closing context and reports it empty.
 `include "lmf_defs.vh"
 `include "lmf_mmu_defs.vh"
 
@@ -23,6 +23,12 @@ module lmf_mmu_sweep (
     input wire                  bind_busy,
     input wire [`LMF_CTX_W-1:0] bind_busy_ctx,
 
+    // bind steps taken by the control pipeline, of which only the kind, context and handle are read
+    input wire bind_step_take,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`LMF_MMU_STEP_W-1:0] bind_step,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // context holds no version, page, charge or reservation
     input wire [`LMF_CTXS-1:0] clean,
 
@@ -42,8 +48,9 @@ module lmf_mmu_sweep (
   localparam CTX_W = `LMF_CTX_W;
   localparam HANDLE_W = `LMF_HANDLE_W;
   localparam STEP_W = `LMF_MMU_STEP_W;
-  localparam integer HANDLE_LAST_INDEX = `LMF_HANDLES - 1;
-  localparam [HANDLE_W-1:0] HANDLE_LAST = HANDLE_LAST_INDEX[HANDLE_W-1:0];
+  localparam HANDLES = `LMF_HANDLES;
+  localparam GROUP = 16;  // handles per group of the first-handle search
+  localparam GROUPS = HANDLES / GROUP;
 
   localparam [1:0] E_IDLE = 2'd0;
   localparam [1:0] E_WAIT = 2'd1;  // closing is visible to the bind stepper
@@ -70,16 +77,62 @@ module lmf_mmu_sweep (
   wire jrel_take = jrel_valid && jrel_ready_reg;
   wire jrel_finish = jrel_busy_reg && jrel_swept_reg && clean[jrel_ctx_reg] && !jrel_done_reg;
 
+  // WRITTEN HANDLES
+  // A handle can only hold a version after a destination bind has written it, so every destination
+  // bind step marks its handle and the sweep visits marked handles only. A handle is unmarked when
+  // the sweep picks it. A marked handle that a FREE has since emptied costs one step.
+  reg [CTXS*HANDLES-1:0] written_reg;
+  wire mark_valid = bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST);
+  wire [CTX_W-1:0] mark_ctx = `LMF_MMU_STEP_CTX(bind_step);
+  wire [HANDLE_W-1:0] mark_handle = `LMF_MMU_STEP_HANDLE(bind_step);
+
   // ENGINE
   reg [1:0] engine_reg;
   reg engine_kill_reg;
   reg [CTX_W-1:0] engine_ctx_reg;
   reg [HANDLE_W-1:0] handle_reg;
+  reg handle_valid_reg;  // handle_reg holds the next step
   wire engine_pick_kill = kill_pend_reg && !kill_new;
   wire engine_pick_jrel = jrel_pend_reg && !engine_pick_kill;
-  wire engine_fire = (engine_reg == E_RUN) && step_ready;
-  wire engine_last = engine_fire && (handle_reg == HANDLE_LAST);
+  wire engine_load = (engine_reg == E_RUN) && (!handle_valid_reg || step_ready);
   wire engine_clear = !(bind_busy && (bind_busy_ctx == engine_ctx_reg));
+
+  // FIRST MARKED HANDLE
+  // The context's row is searched in groups of 16, all groups at once.
+  reg [HANDLES-1:0] row;
+  reg [GROUPS-1:0] group_any;
+  reg [GROUPS*4-1:0] group_first;
+  reg [3:0] first_group;
+  reg [3:0] first_bit;
+  reg pick_found;
+  integer c;
+  integer g;
+  integer b;
+
+  always @* begin
+    row = {HANDLES{1'b0}};
+    for (c = 0; c < CTXS; c = c + 1) begin
+      row = row | (written_reg[c*HANDLES+:HANDLES] & {HANDLES{engine_ctx_reg == c[CTX_W-1:0]}});
+    end
+
+    group_first = {(GROUPS * 4) {1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_any[g] = |row[g*GROUP+:GROUP];
+      for (b = GROUP - 1; b >= 0; b = b - 1) begin
+        if (row[g*GROUP+b]) group_first[g*4+:4] = b[3:0];
+      end
+    end
+
+    first_group = 4'd0;
+    for (g = GROUPS - 1; g >= 0; g = g - 1) begin
+      if (group_any[g]) first_group = g[3:0];
+    end
+    first_bit  = group_first[first_group*4+:4];
+    pick_found = |group_any;
+  end
+
+  wire [HANDLE_W-1:0] pick_handle = {first_group, first_bit};
+  wire engine_last = engine_load && !pick_found;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -100,6 +153,8 @@ module lmf_mmu_sweep (
       engine_kill_reg  <= 1'b0;
       engine_ctx_reg   <= {CTX_W{1'b0}};
       handle_reg       <= {HANDLE_W{1'b0}};
+      handle_valid_reg <= 1'b0;
+      written_reg      <= {(CTXS * HANDLES) {1'b0}};
     end else begin
       // kill bookkeeping
       if (kill_end) begin
@@ -135,17 +190,21 @@ module lmf_mmu_sweep (
       case (engine_reg)
         E_IDLE: begin
           if (engine_pick_kill || engine_pick_jrel) begin
-            engine_reg      <= E_WAIT;
-            engine_kill_reg <= engine_pick_kill;
-            engine_ctx_reg  <= engine_pick_kill ? kill_ctx_reg : jrel_ctx_reg;
-            handle_reg      <= {HANDLE_W{1'b0}};
+            engine_reg       <= E_WAIT;
+            engine_kill_reg  <= engine_pick_kill;
+            engine_ctx_reg   <= engine_pick_kill ? kill_ctx_reg : jrel_ctx_reg;
+            handle_valid_reg <= 1'b0;
             if (engine_pick_kill) kill_pend_reg <= 1'b0;
             else jrel_pend_reg <= 1'b0;
           end
         end
         E_WAIT:  if (engine_clear) engine_reg <= E_RUN;
         E_RUN: begin
-          if (engine_fire) handle_reg <= handle_reg + {{(HANDLE_W - 1) {1'b0}}, 1'b1};
+          if (engine_load) begin
+            handle_reg       <= pick_handle;
+            handle_valid_reg <= pick_found;
+            if (pick_found) written_reg[{engine_ctx_reg, pick_handle}] <= 1'b0;
+          end
           if (engine_last) begin
             engine_reg <= E_IDLE;
             if (engine_kill_reg && kill_seen_reg && (kill_ctx_reg == engine_ctx_reg) && !kill_new) begin
@@ -156,6 +215,10 @@ module lmf_mmu_sweep (
         end
         default: engine_reg <= E_IDLE;
       endcase
+
+      // A context takes no bind step while it is swept, so a mark never meets the unmark of the
+      // same handle. The mark is written last to keep the handle if it did.
+      if (mark_valid) written_reg[{mark_ctx, mark_handle}] <= 1'b1;
     end
   end
 
@@ -167,7 +230,7 @@ module lmf_mmu_sweep (
     `LMF_MMU_STEP_HANDLE(step_word) = handle_reg;
   end
 
-  assign step_valid     = (engine_reg == E_RUN);
+  assign step_valid     = (engine_reg == E_RUN) && handle_valid_reg;
   assign step           = step_word;
   assign closing        = kill_closing_reg | jrel_closing_reg;
   assign kill_start     = kill_new;

@@ -356,6 +356,8 @@ module lmf_mmu_top #(
       .kill_ack      (kill_ack),
       .bind_busy     (bind_busy),
       .bind_busy_ctx (bind_busy_ctx),
+      .bind_step_take(bind_step_valid && bind_step_ready),
+      .bind_step     (bind_step),
       .clean         (clean),
       .closing       (closing),
       .kill_start    (kill_start),
