@@ -173,6 +173,7 @@ var
   retire_reg: slot_ref_t;                 -- retire sent in the last cycle
   engine_ctx: ctx_t;                      -- sweep engine
   engine: engine_t;
+  marked: array [ctx_t] of boolean;       -- a B_DST entered S0 since the last SWEEP
   rsv_head: slot_ref_t;                   -- reservation request held by the port
   rsv_answer: answer_t;                   -- registered answer, charge lands with it
   unit: array [unit_t] of unit_rec_t;
@@ -885,7 +886,7 @@ begin
   if isundefined(engine_ctx) then
     return false;
   endif;
-  return engine = G_RUN;
+  return engine = G_RUN & marked[engine_ctx];
 end;
 
 function skips_dst(c: ctx_t; i: pos_t; commit: boolean): boolean;
@@ -958,6 +959,7 @@ begin
   if sweep_step_valid() & (sweep_turn | !window_any) then
     next.kind := K_SWEEP;
     next.ctx := engine_ctx;
+    marked[engine_ctx] := false;
     job[engine_ctx].sweep := SW_DONE;
     undefine engine_ctx;
     undefine engine;
@@ -1002,6 +1004,7 @@ begin
     else
       next.kind := K_BDST;
       next.free := ent[c][i].op = OP_FREE;
+      marked[c] := true;
       if !next.free then
         next.ver := vid_list[0];
         pop_vid();
@@ -1416,6 +1419,9 @@ begin
   undefine retire_reg;
   undefine engine_ctx;
   undefine engine;
+  for c: ctx_t do
+    marked[c] := false;
+  endfor;
   undefine rsv_head;
   undefine rsv_answer;
   for u: unit_t do
@@ -1785,6 +1791,13 @@ ruleset first: ctx_t; dc: ctx_t; op: op_t do
         engine := G_RUN;
       elsif bind_ctx != engine_ctx then
         engine := G_RUN;
+      endif;
+    elsif !isundefined(engine_ctx) then
+      -- a sweep that finds no written handle ends without a step
+      if !marked[engine_ctx] then
+        job[engine_ctx].sweep := SW_DONE;
+        undefine engine_ctx;
+        undefine engine;
       endif;
     endif;
 
