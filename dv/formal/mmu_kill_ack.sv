@@ -102,17 +102,18 @@ module lmf_mmu_kill_ack_formal (
   localparam [1:0] E_IDLE = 2'd0;
   localparam [1:0] E_WAIT = 2'd1;
   localparam [1:0] E_RUN = 2'd2;
-  wire mark = bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST);
-  wire [CTX_W-1:0] mark_ctx = `LMF_MMU_STEP_CTX(bind_step);
-  wire [HANDLE_W-1:0] mark_handle = `LMF_MMU_STEP_HANDLE(bind_step);
+  wire dst = bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST);
+  wire mark = dst && !`LMF_MMU_STEP_FREE(bind_step);
+  wire [CTX_W-1:0] dst_ctx = `LMF_MMU_STEP_CTX(bind_step);
+  wire [HANDLE_W-1:0] dst_handle = `LMF_MMU_STEP_HANDLE(bind_step);
   wire kill_swept = u_sweep.kill_seen_reg && u_sweep.kill_swept_reg;
   wire jrel_swept = u_sweep.jrel_busy_reg && u_sweep.jrel_swept_reg;
 
   always @* begin
-    if (started && rst_n && mark) begin
-      assume (!((u_sweep.engine_reg == E_RUN) && (mark_ctx == u_sweep.engine_ctx_reg)));
-      assume (!(kill_swept && (mark_ctx == u_sweep.kill_ctx_reg)));
-      assume (!(jrel_swept && (mark_ctx == u_sweep.jrel_ctx_reg)));
+    if (started && rst_n && dst) begin
+      assume (!((u_sweep.engine_reg == E_RUN) && (dst_ctx == u_sweep.engine_ctx_reg)));
+      assume (!(kill_swept && (dst_ctx == u_sweep.kill_ctx_reg)));
+      assume (!(jrel_swept && (dst_ctx == u_sweep.jrel_ctx_reg)));
     end
   end
 
@@ -121,7 +122,7 @@ module lmf_mmu_kill_ack_formal (
   wire [CTX_W-1:0] step_ctx = `LMF_MMU_STEP_CTX(step);
   wire [HANDLE_W-1:0] step_handle = `LMF_MMU_STEP_HANDLE(step);
   wire watch_step = step_take && (step_ctx == watch_ctx) && (step_handle == watch_handle);
-  wire watch_mark = mark && (mark_ctx == watch_ctx) && (mark_handle == watch_handle);
+  wire watch_mark = mark && (dst_ctx == watch_ctx) && (dst_handle == watch_handle);
   reg unswept;  // the watched handle was written and has not been swept since
   reg stepped;  // the running sweep has stepped the watched handle
   reg kill_waiting;  // the kill's sweep was pending with the engine idle

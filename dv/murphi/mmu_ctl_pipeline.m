@@ -173,7 +173,7 @@ var
   retire_reg: slot_ref_t;                 -- retire sent in the last cycle
   engine_ctx: ctx_t;                      -- sweep engine
   engine: engine_t;
-  marked: array [ctx_t] of boolean;       -- a B_DST entered S0 since the last SWEEP
+  marked: array [ctx_t] of boolean;       -- a writer's B_DST entered S0 since the last SWEEP
   rsv_head: slot_ref_t;                   -- reservation request held by the port
   rsv_answer: answer_t;                   -- registered answer, charge lands with it
   unit: array [unit_t] of unit_rec_t;
@@ -1004,7 +1004,9 @@ begin
     else
       next.kind := K_BDST;
       next.free := ent[c][i].op = OP_FREE;
-      marked[c] := true;
+      if !next.free then
+        marked[c] := true;
+      endif;
       if !next.free then
         next.ver := vid_list[0];
         pop_vid();

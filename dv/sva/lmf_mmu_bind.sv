@@ -188,9 +188,10 @@ bind lmf_mmu_sweep lmf_mmu_sweep_chk #(
     .kill_step  (step_valid && step_ready && engine_kill_reg && (engine_ctx_reg == kill_ctx)),
     .step_ctx   (engine_ctx_reg),
     .step_handle(handle_reg),
-    .mark_valid (bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST)),
-    .mark_ctx   (`LMF_MMU_STEP_CTX(bind_step)),
-    .mark_handle(`LMF_MMU_STEP_HANDLE(bind_step)),
+    .dst_valid  (bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST)),
+    .dst_free   (`LMF_MMU_STEP_FREE(bind_step)),
+    .dst_ctx    (`LMF_MMU_STEP_CTX(bind_step)),
+    .dst_handle (`LMF_MMU_STEP_HANDLE(bind_step)),
     .engine_run (engine_reg == E_RUN),
     .engine_ctx (engine_ctx_reg),
     .clean      (clean)

@@ -15,16 +15,18 @@ module lmf_mmu_sweep_chk #(
     input logic                kill_step,
     input logic [   CTX_W-1:0] step_ctx,
     input logic [HANDLE_W-1:0] step_handle,
-    input logic                mark_valid,
-    input logic [   CTX_W-1:0] mark_ctx,
-    input logic [HANDLE_W-1:0] mark_handle,
+    input logic                dst_valid,   // destination bind step taken
+    input logic                dst_free,
+    input logic [   CTX_W-1:0] dst_ctx,
+    input logic [HANDLE_W-1:0] dst_handle,
     input logic                engine_run,
     input logic [   CTX_W-1:0] engine_ctx,
     input logic [    CTXS-1:0] clean
 );
 
   // WRITTEN HANDLES
-  // Handles written by a destination bind and not swept since, kept apart from the design's record.
+  // Handles written by a destination bind other than a FREE and not swept since, kept apart from the
+  // design's record.
   logic [CTXS*HANDLES-1:0] unswept;
 
   always @(posedge clk) begin
@@ -32,7 +34,7 @@ module lmf_mmu_sweep_chk #(
       unswept <= '0;
     end else begin
       if (step_take) unswept[{step_ctx, step_handle}] <= 1'b0;
-      if (mark_valid) unswept[{mark_ctx, mark_handle}] <= 1'b1;
+      if (dst_valid && !dst_free) unswept[{dst_ctx, dst_handle}] <= 1'b1;
     end
   end
 
@@ -79,8 +81,8 @@ module lmf_mmu_sweep_chk #(
       (kill_ctx == $past(kill_ctx)) && swept_clean |-> kill_ack)
   else $error("kill not acknowledged after its sweep ended and the context was clean");
   a_no_mark_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) mark_valid && engine_run |->
-      (mark_ctx != engine_ctx))
+  assert property (@(posedge clk) disable iff (!rst_n) dst_valid && engine_run |->
+      (dst_ctx != engine_ctx))
   else $error("destination bind of a context under its sweep");
 
 endmodule

@@ -23,7 +23,7 @@ module lmf_mmu_sweep (
     input wire                  bind_busy,
     input wire [`LMF_CTX_W-1:0] bind_busy_ctx,
 
-    // bind steps taken by the control pipeline, of which only the kind, context and handle are read
+    // bind steps taken by the control pipeline, read for their destination handles
     input wire bind_step_take,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`LMF_MMU_STEP_W-1:0] bind_step,
@@ -78,11 +78,13 @@ module lmf_mmu_sweep (
   wire jrel_finish = jrel_busy_reg && jrel_swept_reg && clean[jrel_ctx_reg] && !jrel_done_reg;
 
   // WRITTEN HANDLES
-  // A handle can only hold a version after a destination bind has written it, so every destination
-  // bind step marks its handle and the sweep visits marked handles only. A handle is unmarked when
-  // the sweep picks it. A marked handle that a FREE has since emptied costs one step.
+  // A handle can only hold a version after a destination bind other than a FREE has written it, so
+  // each such step marks its handle and the sweep visits marked handles only. A handle is unmarked
+  // when the sweep picks it. A marked handle that a FREE has since emptied costs one step.
   reg [CTXS*HANDLES-1:0] written_reg;
-  wire mark_valid = bind_step_take && (`LMF_MMU_STEP_KIND(bind_step) == `LMF_MMU_B_DST);
+  wire [`LMF_MMU_KIND_W-1:0] mark_kind = `LMF_MMU_STEP_KIND(bind_step);
+  wire mark_free = `LMF_MMU_STEP_FREE(bind_step);
+  wire mark_valid = bind_step_take && (mark_kind == `LMF_MMU_B_DST) && !mark_free;
   wire [CTX_W-1:0] mark_ctx = `LMF_MMU_STEP_CTX(bind_step);
   wire [HANDLE_W-1:0] mark_handle = `LMF_MMU_STEP_HANDLE(bind_step);
 
