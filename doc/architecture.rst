@@ -2504,6 +2504,22 @@ lane has its own ports. A sweep step uses the latest bank of a context whose bin
 left the bind lane, and the context takes no bind step until the sweep ends, so the lanes never
 meet in one bank. Each lane forwards its own last handle write.
 
+A sweep visits only the handles that can hold a version. The sweep engine keeps one bit per handle
+of every context (4,096 flops, reset synchronously). A ``B_DST`` step of a writer other than FREE
+marks its handle when the control pipeline takes it, and the engine clears the mark when it picks
+the handle for a sweep step. Only such a step puts a version in a latest word, and a committed word
+only takes the version of a retire whose ``B_DST`` came after the context's last sweep, because a
+commit that arrives once the close has started is applied as a discard. A FREE writes zero to both
+words. So every handle that holds a version is marked when its sweep starts, and a marked handle
+that a FREE has since emptied costs one step.
+
+- The engine searches the context's 256 marks in 16 groups of 16 and keeps the next handle in a
+  register, so it can offer a step in every cycle.
+- A sweep of n marked handles takes n steps and ends with the last of them. A sweep that finds no
+  mark ends one cycle after its bind wait.
+- The context takes no bind step while its sweep runs, so a mark never meets the clear of the same
+  handle. The mark is written last, so a handle would be kept for the next sweep if it did.
+
 A reference count is kept as an up count, written by the bind lane, and a down count, written by the
 release lane, and the count is their difference modulo 256. The release lane reads a copy of the up
 count and forwards the bind lane's stage-2 result and its two pending writes. A bind-lane operation

@@ -346,7 +346,9 @@ the covering test has not landed or fails, the row says so.
        the last kill starts more than 4,000 cycles after its abort, and about 577 cycles per kill
        beside busy contexts puts the ninth of nine at about 5,200.
      - high
-     - None yet. Listed in the known issues with the measured figures.
+     - Partly fixed by R6-2. A sweep now visits only the handles its context has written, but kills
+       still run one at a time, and contexts that have written all 256 handles still take 256 steps
+       each. Listed in the known issues.
      - ``top_kill_four_held`` (four contexts) only.
    * - R4-3
      - A context is aborted while its next micro-operation waits for a window slot, and the window is full
@@ -471,7 +473,7 @@ the covering test has not landed or fails, the row says so.
        together beside contexts that FREE mapped handles could pass 5,000 cycles (arithmetic).
      - high
      - None yet. Listed in the known issues with R4-2.
-     - ``top_kill_mixed_causes`` (five faults, 873 cycles).
+     - ``top_kill_mixed_causes`` (five faults, 76 cycles from the last abort to the last admission).
    * - R5-8
      - The fault record of a context with no bursts needs a ring slot, and live contexts' held reads can
        hold all four ring slots.
@@ -502,3 +504,18 @@ the covering test has not landed or fails, the row says so.
      - The error flag is kept per burst, the data DMA pulses reads and writes on two bits, and the
        streamer pulses key bursts only, beside ``twid_bus_err``.
      - ``top_count_data_slverr``, ``top_count_key_slverr``, ``dv/unit/dma``.
+   * - R6-2
+     - Nine contexts faulted together beside busy contexts. Each kill sweeps all 256 handles of its
+       context, one release-lane step each in turns with retire steps. At about 577 cycles per kill,
+       the ninth gets its pages back after about 5,200 cycles. Every job release also spends 256
+       release-lane steps beside other contexts' retires.
+     - high
+     - The sweep visits only handles that a destination bind other than a FREE has written since the
+       context's last sweep. One mark per handle of every context is kept in flops that reset
+       synchronously, set as the control pipeline takes the bind step and cleared when the sweep
+       picks the handle. A sweep of n marked handles takes n steps.
+     - ``mmu_kill_ack`` proof (every written handle swept before ``kill_ack`` and ``jrel_done``, no
+       handle stepped twice), ``lmf_mmu_sweep_chk`` in the ``mmu`` unit tests,
+       ``top_contain_release_busy`` (119 written handles, 344 cycles to ``kill_done`` against 661
+       with the full sweep) and ``top_kill_four_held`` (106 cycles from the last abort against 839).
+       No test faults nine contexts together.

@@ -412,8 +412,8 @@ The model follows these rules of the RTL:
 - The sweep engine takes one closing context at a time. It waits while the
   bind stepper holds a micro-operation of that context, then sends the SWEEP
   and marks the context swept. The SWEEP is sent only if a B_DST of the
-  context has entered S0 since its last SWEEP. Otherwise the context is marked
-  swept one cycle after the wait, with no step.
+  context other than a FREE's has entered S0 since its last SWEEP. Otherwise
+  the context is marked swept one cycle after the wait, with no step.
 - The memory manager calls a context clean when no slot of it is open and its
   reservation, charge, page count and version count are all zero. A kill is
   acknowledged, and a job release reported, in the cycle after the context is
@@ -906,5 +906,5 @@ script took 7 min 15 s, including generation and compilation.
      - 42 s
      - no error
 
-The ``mmu_ctl_pipeline`` figures are from the model before the SWEEP was made to depend on a B_DST
-of its context. The model in its present form has not been run.
+The ``mmu_ctl_pipeline`` figures are from the model before the SWEEP was made to depend on a
+writer's B_DST of its context. The model in its present form has not been run.

@@ -903,15 +903,16 @@ expander and the scoreboard acknowledge on these conditions:
        kill starts
 
 The memory manager sweeps a killed context one handle per step of its control pipeline's release
-lane, 256 steps in all. A job release sweep that is already running finishes first, so a kill waits behind at most one
-other sweep. A sweep step waits while more than two versions queue for release, because a full
-release queue would stop the retires of every context. The wait is bounded. Once four retire steps
-of other contexts have been taken past a waiting sweep step, the sweep step is taken in the first
-cycle in which the release lane has room for a retire step. Bind steps of other contexts go on
-beside the sweep in the bind lane. The memory manager asserts
-``kill_ack`` two cycles after the last sweep step is taken, or one cycle after the context becomes
-clean (no version, page, charge or reservation left, and every retire of the context applied, so no
-slot record of it is open) if that is later.
+lane. Only the handles that a destination bind other than a FREE has written since the context's
+last sweep are visited, at most 256. A job release sweep that is already running finishes first, so a kill waits
+behind at most one other sweep. A sweep step waits while more than two versions queue for release,
+because a full release queue would stop the retires of every context. The wait is bounded. Once four
+retire steps of other contexts have been taken past a waiting sweep step, the sweep step is taken in
+the first cycle in which the release lane has room for a retire step. Bind steps of other contexts go
+on beside the sweep in the bind lane. The sweep ends in the cycle of its last step, or in its first
+cycle when it finds no marked handle. The memory manager asserts ``kill_ack`` two cycles after the
+sweep ends, or one cycle after the context becomes clean (no version, page, charge or reservation
+left, and every retire of the context applied, so no slot record of it is open) if that is later.
 
 Faults (each unit to ``lmf_rel_top``). A unit that finds a context fault outside a micro-operation's
 completion (bad descriptor, ring bus error, scrubber, streamer fill error) reports it here. Faults that

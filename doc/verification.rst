@@ -1092,8 +1092,9 @@ We measure:
 - every page back: once all 45 jobs are done, context 1 runs a job that declares all 2,048 pages,
   which is admitted only if no page or reservation of context 0 was kept.
 
-We ran the test in Verilator. It takes 49,294 cycles and passes. Every record and result matched the
-model, and the job of all 2,048 pages was admitted.
+We ran the test in Verilator. It takes 48,787 cycles and passes. Every record and result matched the
+model, and the job of all 2,048 pages was admitted. The victim has written 119 handles, so its
+sweep takes 119 steps.
 
 .. list-table::
    :header-rows: 1
@@ -1102,20 +1103,20 @@ model, and the job of all 2,048 pages was admitted.
      - measured
      - limit
    * - ``page_release_cycles``, abort to ``kill_done``
-     - 577 cycles
+     - 344 cycles
      - 5,000
    * - ``fault_record_cycles``, abort to the fault record
-     - 635 cycles
+     - 367 cycles
      - 5,000
    * - ``others_retire_rate``, drop after the abort
-     - -3.44 % (0.0141 to 0.0146 per cycle, 70 to 74 retires)
+     - -3.72 % (0.0141 to 0.0146 per cycle, 70 to 74 retires)
      - 1 %
    * - ``kill_bind_wait``, longest bind wait during the kill
      - 0 cycles
      - 0 (the longest before the abort)
    * - ``kill_retire_gap``, longest gap without a retire during the kill
-     - 106 cycles
-     - 110 (the longest before the abort)
+     - 99 cycles
+     - 117 (the longest before the abort)
 
 The rate rises after the abort because the eleven waiting jobs are admitted into the freed pages
 together and their LOADs retire beside the MAU chains, and because four jobs leave the MAU without
@@ -3352,6 +3353,10 @@ to the unit's registers. They are proved along with the properties, so they add 
   release engine and of the pipeline behind stage 0.
 - The burst ID table is shared by the DMA and the streamer. Its harness plays the AXI slave, which
   returns only the beats and responses that are owed on an ID.
+- ``lmf_mmu_sweep`` is proved with one handle of one context, picked as free constants and held for
+  the run, which covers every handle. The harness assumes that a closing context takes no
+  destination bind step from the start of its sweep until its close ends, which the bind stepper
+  gives and ``a_no_mark_in_sweep`` checks in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -3423,15 +3428,16 @@ to the unit's registers. They are proved along with the properties, so they add 
      - unbounded
      - proved
      - 6 s
-   * - A kill sweep takes one step per handle after at most one job release sweep. ``kill_ack`` is
-       never asserted before the last step, and is asserted two cycles after it once the context is
-       clean.
+   * - A sweep steps each handle at most once, and a kill sweep starts after at most the one sweep
+       that was running at the kill. ``kill_ack``, and ``jrel_done``, are never asserted while a
+       handle that a destination bind other than a FREE wrote since its last sweep step is left. ``kill_ack`` follows
+       in the cycle after the one in which the sweep has ended and the context is clean.
      - ``lmf_mmu_sweep``
      - 16 contexts, 256 handles
      - smtbmc yices, k-induction
      - unbounded (depth 2)
      - proved
-     - 1 s
+     -31 s
    * - An allocation returns distinct pages that no one owns. With no allocation or release under
        way, the free count and the owned pages add up to every page.
      - ``lmf_mmu_pool``
@@ -3496,7 +3502,8 @@ The same rules run as concurrent SVA in the bound checkers:
      - ``a_sweep_passed``, ``a_sweep_goes``
      - ``mmu``, ``mmu_release``, ``mmu_kill_*``, ``mmu_cex_*``
    * - ``lmf_mmu_sweep_chk``
-     - ``a_one_step_per_handle``, ``a_one_sweep_ahead``, ``a_ack_after_sweep``, ``a_ack_when_clean``
+     - ``a_one_step_per_handle``, ``a_one_sweep_ahead``, ``a_ack_after_sweep``, ``a_ack_when_clean``,
+       ``a_no_mark_in_sweep``
      - the same
    * - ``lmf_mmu_pool_chk``
      - ``a_alloc_fresh``, ``a_release_owned``, ``a_pages_conserved``
