@@ -80,7 +80,8 @@ module lmf_mmu_sweep (
   // WRITTEN HANDLES
   // A handle can only hold a version after a destination bind other than a FREE has written it, so
   // each such step marks its handle and the sweep visits marked handles only. A handle is unmarked
-  // when the sweep picks it. A marked handle that a FREE has since emptied costs one step.
+  // when the sweep picks it. A marked handle that a FREE has since emptied costs one step. A context
+  // takes no bind step while it is swept, so a mark never meets the unmark of the same handle.
   reg [CTXS*HANDLES-1:0] written_reg;
   wire [`LMF_MMU_KIND_W-1:0] mark_kind = `LMF_MMU_STEP_KIND(bind_step);
   wire mark_free = `LMF_MMU_STEP_FREE(bind_step);
@@ -135,6 +136,34 @@ module lmf_mmu_sweep (
 
   wire [HANDLE_W-1:0] pick_handle = {first_group, first_bit};
   wire engine_last = engine_load && !pick_found;
+  wire unmark_valid = engine_load && pick_found;
+
+  // MARK UPDATE
+  // Context and handle are decoded apart, so that each mark costs a few gates. The mark is applied
+  // after the clear, so a handle would be kept for the next sweep if the two ever met.
+  reg [CTXS-1:0] mark_ctx_hot;
+  reg [CTXS-1:0] unmark_ctx_hot;
+  reg [HANDLES-1:0] mark_handle_hot;
+  reg [HANDLES-1:0] unmark_handle_hot;
+  reg [CTXS*HANDLES-1:0] written_next;
+  integer i;
+  integer j;
+
+  always @* begin
+    for (i = 0; i < CTXS; i = i + 1) begin
+      mark_ctx_hot[i]   = mark_valid && (mark_ctx == i[CTX_W-1:0]);
+      unmark_ctx_hot[i] = unmark_valid && (engine_ctx_reg == i[CTX_W-1:0]);
+    end
+    for (j = 0; j < HANDLES; j = j + 1) begin
+      mark_handle_hot[j]   = (mark_handle == j[HANDLE_W-1:0]);
+      unmark_handle_hot[j] = (pick_handle == j[HANDLE_W-1:0]);
+    end
+    for (i = 0; i < CTXS; i = i + 1) begin
+      written_next[i*HANDLES+:HANDLES] = (written_reg[i*HANDLES+:HANDLES] &
+          ~(unmark_handle_hot & {HANDLES{unmark_ctx_hot[i]}})) |
+          (mark_handle_hot & {HANDLES{mark_ctx_hot[i]}});
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -205,7 +234,6 @@ module lmf_mmu_sweep (
           if (engine_load) begin
             handle_reg       <= pick_handle;
             handle_valid_reg <= pick_found;
-            if (pick_found) written_reg[{engine_ctx_reg, pick_handle}] <= 1'b0;
           end
           if (engine_last) begin
             engine_reg <= E_IDLE;
@@ -218,9 +246,7 @@ module lmf_mmu_sweep (
         default: engine_reg <= E_IDLE;
       endcase
 
-      // A context takes no bind step while it is swept, so a mark never meets the unmark of the
-      // same handle. The mark is written last to keep the handle if it did.
-      if (mark_valid) written_reg[{mark_ctx, mark_handle}] <= 1'b1;
+      written_reg <= written_next;
     end
   end
 
