@@ -2561,7 +2561,8 @@ front of two reference count stages:
 - The bind lane takes the bind steps (``B_SRC``, ``B_DST``, ``B_SCR``). It reads and writes the
   latest word of the handle table, writes the bind table and raises or sets reference counts.
 - The release lane takes deferred drops first, then retire steps (``R_SRC``, ``R_DST``,
-  ``R_SCR``), and sweep steps in the cycles that no retire step takes. It reads the bind table,
+  ``R_SCR``), and sweep steps in the cycles that no retire step takes. A waiting sweep step goes
+  anyway once one retire step has passed it in a kill, or four in a job release. It reads the bind table,
   reads and writes the committed word, and lowers reference counts. A sweep step also reads and
   clears the latest word.
 

@@ -9,7 +9,9 @@ from an independent review. The rows marked R4 came from an independent review o
 longer waits for bursts and of the binding port that takes one micro-operation per cycle, given the
 requirements and the documents only. The rows marked R5 came from an independent review of three plans,
 given the requirements, the documents and the plans only: the memory manager's two lanes, kill
-acknowledges that wait for no other context, and the DMA tables and error counts under a kill. Where
+acknowledges that wait for no other context, and the DMA tables and error counts under a kill. The rows marked R6 came
+from traces of the block's own tests and from an independent review of the changes they led to,
+given the requirements and the documents only. Where
 the covering test has not landed or fails, the row says so.
 
 .. list-table::
@@ -348,7 +350,8 @@ the covering test has not landed or fails, the row says so.
      - Partly fixed by R6-2. A sweep now visits only the handles its context has written, but kills
        still run one at a time, and contexts that have written all 256 handles still take 256 steps
        each. Listed in the known issues.
-     - ``top_kill_four_held`` (four contexts) only.
+     - ``top_kill_four_held`` (four contexts), ``top_kill_nine_busy`` (nine contexts with few written
+       handles beside six busy ones, pages back 413 cycles after the last abort).
    * - R4-3
      - A context is aborted while its next micro-operation waits for a window slot, and the window is full
        of other contexts' entries behind reads that memory holds for 16,000 cycles. The offered
@@ -502,6 +505,46 @@ the covering test has not landed or fails, the row says so.
      - The error flag is kept per burst, the data DMA pulses reads and writes on two bits, and the
        streamer pulses key bursts only, beside ``twid_bus_err``.
      - ``top_count_data_slverr``, ``top_count_key_slverr``, ``dv/unit/dma``.
+   * - R6-1
+     - A context runs a chain of dependent ADDs while another is killed. The sweep and the retire steps
+       take turns in the release lane, so each retire of the chain ends two cycles later, its page comes
+       back later and the next ADD gets its pages one reservation retry (4 cycles) later. Every ADD
+       that retires during a sweep takes 122 cycles instead of 118.
+     - medium
+     - Retire steps go ahead of sweep steps. A waiting sweep step still goes once four retire steps
+       have passed it in a job release, or one in a kill (see R6-6), so beside a steady stream of
+       retire steps a job release sweep takes one step in five cycles and a kill sweep one in two.
+     - ``top_kill_four_held``, ``top_kill_mixed_causes``, the ``mmu_sweep_hold`` proof.
+   * - R6-2
+     - Nine contexts faulted together beside busy contexts. Each kill sweeps all 256 handles of its
+       context, one release-lane step each in turns with retire steps. At about 577 cycles per kill,
+       the ninth gets its pages back after about 5,200 cycles. Every job release also spends 256
+       release-lane steps beside other contexts' retires.
+     - high
+     - The sweep visits only handles that a destination bind other than a FREE has written since the
+       context's last sweep. One mark per handle of every context is kept in flops that reset
+       synchronously, set as the control pipeline takes the bind step and cleared when the sweep
+       picks the handle. A sweep of n marked handles takes n steps.
+     - ``mmu_kill_ack`` proof (every written handle swept before ``kill_ack`` and ``jrel_done``, no
+       handle stepped twice), ``lmf_mmu_sweep_chk`` in the ``mmu`` unit tests,
+       ``top_contain_release_busy`` (119 written handles, 344 cycles to ``kill_done`` against 661
+       with the full sweep) and ``top_kill_four_held`` (106 cycles from the last abort against 839).
+       No test faults nine contexts together.
+   * - R6-3
+     - Ring reads held by memory, of killed or of live contexts, keep the four ring slots of the data
+       DMA. Four of them stop every other context's descriptor fetches and fault records, so a fault
+       record waits for other contexts' bursts.
+     - high
+     - Ring bursts go on IDs of their context and kind: descriptor fetches on read ID 32 + c, parameter
+       fetches on read ID 48 + c and records on write ID 32 + c. A context has at most one request
+       of each kind outstanding, and a killed one starts none until its fault record, which waits for
+       its own bursts, so an ID never carries two bursts. Nothing is freed at a kill, so a record in
+       flight still returns its response (R5-3).
+     - ``dv/unit/dma`` (one ring read of each of four contexts held 4,000 cycles while two more
+       finish 48 ring requests in 1,000 cycles), checkers for one burst per ring ID in
+       ``lmf_dma_top_chk`` and ``lmf_top_chk``. ``top_kill_ring_held`` (four contexts' ring reads
+       held 16,000 cycles: a fifth context's fault record 1,323 cycles after its abort, a live
+       context's job 12,244 cycles against 12,242 alone).
    * - R6-4
      - Two killed contexts hold both twiddle slots with abandoned fills whose reads memory holds. The
        streamer's one held table request waits for them to drain, so every live context's transform
@@ -526,43 +569,37 @@ the covering test has not landed or fails, the row says so.
        micro-operation of one context, which still misses the 8 cycles of ``top_dispatch_mix_16``.
      - ``top_dispatch_mix_16`` (known failing, 3,144 cycles for 384), the ``mmu`` unit tests and the
        control pipeline model, in which a FENCE retire closes its slot at once.
-   * - R6-3
-     - Ring reads held by memory, of killed or of live contexts, keep the four ring slots of the data
-       DMA. Four of them stop every other context's descriptor fetches and fault records, so a fault
-       record waits for other contexts' bursts.
+   * - R6-6
+     - Eight live contexts FREE unmapped handles at one micro-operation per context every 8 cycles, so a
+       retire step enters the release lane every cycle, and four contexts that have each written all
+       256 handles are aborted back to back. With retire steps first and a sweep step let through only
+       after four of them, each kill takes about 1,280 cycles and the fourth gets its pages back after
+       about 5,120.
      - high
-     - Ring bursts go on IDs of their context and kind: descriptor fetches on read ID 32 + c, parameter
-       fetches on read ID 48 + c and records on write ID 32 + c. A context has at most one request
-       of each kind outstanding, and a killed one starts none until its fault record, which waits for
-       its own bursts, so an ID never carries two bursts. Nothing is freed at a kill, so a record in
-       flight still returns its response (R5-3).
-     - ``dv/unit/dma`` (one ring read of each of four contexts held 4,000 cycles while two more
-       finish 48 ring requests in 1,000 cycles), checkers for one burst per ring ID in
-       ``lmf_dma_top_chk`` and ``lmf_top_chk``. ``top_kill_ring_held`` (four contexts' ring reads
-       held 16,000 cycles: a fifth context's fault record 1,323 cycles after its abort, a live
-       context's job 12,244 cycles against 12,242 alone).
-   * - R6-1
-     - A context runs a chain of dependent ADDs while another is killed. The sweep and the retire steps
-       take turns in the release lane, so each retire of the chain ends two cycles later, its page comes
-       back later and the next ADD gets its pages one reservation retry (4 cycles) later. Every ADD
-       that retires during a sweep takes 122 cycles instead of 118.
+     - A kill sweep step goes after one retire step has passed it, so a kill takes about two cycles per
+       written handle beside such a stream. A job release sweep still lets four pass. More than about
+       nine contexts that have each written every handle, faulted together beside such a stream, would
+       still pass 5,000 cycles (arithmetic). Listed in the known issues.
+     - ``mmu_sweep_hold`` proof and ``lmf_mmu_ctl_chk`` for the hold of one. No top-level test puts
+       kills beside a stream that fills the release lane.
+   * - R6-7
+     - Two killed contexts' 192-beat table fills are held by memory and hold 24 key master IDs. Their
+       slots free at once, a third context's fill takes the last 8 IDs and that context is aborted too,
+       so every ID carries a dead burst and live key loads and fills wait for memory.
      - medium
-     - Retire steps go ahead of sweep steps. A waiting sweep step still goes once four retire steps
-       have passed it, so beside a steady stream of retire steps a sweep takes one step in five cycles
-       rather than one in two.
-     - ``top_kill_four_held``, ``top_kill_mixed_causes``, the ``mmu_sweep_hold`` proof.
-   * - R6-2
-     - Nine contexts faulted together beside busy contexts. Each kill sweeps all 256 handles of its
-       context, one release-lane step each in turns with retire steps. At about 577 cycles per kill,
-       the ninth gets its pages back after about 5,200 cycles. Every job release also spends 256
-       release-lane steps beside other contexts' retires.
-     - high
-     - The sweep visits only handles that a destination bind other than a FREE has written since the
-       context's last sweep. One mark per handle of every context is kept in flops that reset
-       synchronously, set as the control pipeline takes the bind step and cleared when the sweep
-       picks the handle. A sweep of n marked handles takes n steps.
-     - ``mmu_kill_ack`` proof (every written handle swept before ``kill_ack`` and ``jrel_done``, no
-       handle stepped twice), ``lmf_mmu_sweep_chk`` in the ``mmu`` unit tests,
-       ``top_contain_release_busy`` (119 written handles, 344 cycles to ``kill_done`` against 661
-       with the full sweep) and ``top_kill_four_held`` (106 cycles from the last abort against 839).
-       No test faults nine contexts together.
+     - None yet. Listed in the known issues.
+     - Not tested.
+   * - R6-8
+     - A context's OK record waits for room in a full completion ring when the context is aborted. The
+       documents say that a killed context starts no new record until its fault record is answered,
+       which read literally puts the waiting OK record after the fault record or nowhere.
+     - medium
+     - None yet. The records must stay in order, so the record already due is to be written first.
+       Listed in the known issues.
+     - Not tested.
+   * - R6-9
+     - The interface specification gave a job release's record timing, worked from the RTL and true only
+       with no other context's retires in the release lane.
+     - low
+     - The figure is removed.
+     - None.

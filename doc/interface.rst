@@ -934,9 +934,7 @@ A job is the descriptors from a JOB_BEGIN to its JOB_END. A context runs one job
 4. The job's descriptors then flow to the expander until its JOB_END.
 5. When JOB_END retires, the context's handles are unmapped, its pages and reservation return to the
    free pool, and the completion record is written. The handles that the job wrote with operations
-   other than FREE are unmapped one per cycle first, so on an idle data master the record's write
-   address is presented 12 cycles after the retire, and one cycle later for each such handle (worked
-   from the RTL, not measured). The job is complete when the record's write response has arrived. Only then
+   other than FREE are unmapped first. The job is complete when the record's write response has arrived. Only then
    can the context's next JOB_BEGIN join the admission queue.
 
 On an idle block whose data memory answers every read in 20 cycles, the first read burst of a job's

@@ -400,7 +400,8 @@ The model follows these rules of the RTL:
 
 - One step enters S0 per cycle. Deferred drops go first, then retire steps.
   The SWEEP goes ahead of bind steps, and behind retire steps until one retire
-  step has passed it. The RTL lets four retire steps pass.
+  step has passed it, as the RTL does in a kill. In a job release the RTL lets
+  four retire steps pass.
 - The bind stepper takes one micro-operation from the port when it is idle and
   opens its slot. If the context is closing at that moment, the slot records
   no operand and no step is sent. A writer's B_DST waits for a version number,

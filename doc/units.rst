@@ -913,9 +913,9 @@ last sweep are visited, at most 256. A job release sweep that is already running
 a kill waits behind at most one other sweep. Retire steps of other contexts go ahead of a sweep step,
 so that a kill does not slow the retires of the contexts that keep running. A sweep step also waits
 while more than two versions queue for release, because a full release queue would stop the retires
-of every context. Both waits are bounded. Once four retire steps of other contexts have been taken
-past a waiting sweep step, the sweep step is taken in the first cycle in which the release lane has
-room for a retire step. Bind steps of other contexts go on beside the sweep in the bind lane. The
+of every context. Both waits are bounded. Once one retire step of other contexts (in a kill) or
+four (in a job release) have been taken past a waiting sweep step, the sweep step is taken in the
+first cycle in which the release lane has room for a retire step. Bind steps of other contexts go on beside the sweep in the bind lane. The
 sweep ends in the cycle of its last step, or in its first cycle when it finds no marked handle. The
 memory manager asserts ``kill_ack`` two cycles after the sweep ends, or one cycle after the context
 becomes clean (no version, page, charge or reservation left, and every retire of the context

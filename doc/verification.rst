@@ -3659,8 +3659,8 @@ to the unit's registers. They are proved along with the properties, so they add 
      - unbounded (depth 2)
      - proved
      - 4 s and 3 s
-   * - A waiting sweep step is passed by at most four retire steps, and is taken in the first cycle
-       after them in which the release lane has room for a retire step.
+   * - A waiting sweep step is passed by at most four retire steps (one in a kill), and is taken in
+       the first cycle after them in which the release lane has room for a retire step.
      - ``lmf_mmu_ctl``, queue outputs cut
      - 64 versions
      - abc pdr

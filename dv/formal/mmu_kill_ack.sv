@@ -52,7 +52,8 @@ module lmf_mmu_kill_ack_formal (
       .jrel_start_ctx(),
       .step_valid    (step_valid),
       .step_ready    (step_ready),
-      .step          (step)
+      .step          (step),
+      .step_kill     ()
   );
 
   // RESET

@@ -11,6 +11,7 @@ module lmf_mmu_sweep_hold_formal (
     input wire [`LMF_MMU_STEP_W-1:0] ret_step,
     input wire                       sweep_step_valid,
     input wire [`LMF_MMU_STEP_W-1:0] sweep_step,
+    input wire                       sweep_step_kill,
     input wire                       relq_ready
 );
 
@@ -37,6 +38,7 @@ module lmf_mmu_sweep_hold_formal (
       .sweep_step_valid(sweep_step_valid),
       .sweep_step_ready(sweep_step_ready),
       .sweep_step      (sweep_step),
+      .sweep_step_kill (sweep_step_kill),
       .bind_done_valid (),
       .bind_done_err   (),
       .bind_done_unmapped(),
@@ -78,12 +80,14 @@ module lmf_mmu_sweep_hold_formal (
   // A step request stays up until it is taken, as the sweep engine and the window hold theirs.
   reg sweep_held = 1'b0;
   always @(posedge clk) sweep_held <= rst_n && sweep_step_valid && !sweep_step_ready;
-  always @* if (live && sweep_held) assume (sweep_step_valid);
+  reg sweep_kill_held = 1'b0;
+  always @(posedge clk) sweep_kill_held <= sweep_step_kill;
+  always @* if (live && sweep_held) assume (sweep_step_valid && (sweep_step_kill == sweep_kill_held));
 
   // PROPERTIES
   // A waiting sweep step is passed by at most SWEEP_HOLD retire steps, and goes in the first cycle
-  // after them in which the release lane could take a retire step. Bind steps go in their own lane
-  // and do not count.
+  // after them in which the release lane could take a retire step. A kill sweep step goes after one
+  // retire step. Bind steps go in their own lane and do not count.
   wire      sweep_wait = sweep_step_valid && !sweep_step_ready;
   wire      window_take = ret_step_ready;
   reg [3:0] passed;
@@ -97,6 +101,7 @@ module lmf_mmu_sweep_hold_formal (
     if (live && rst_n) begin
       if (sweep_wait && window_take) assert (passed < SWEEP_HOLD);
       if ((passed == SWEEP_HOLD) && u_ctl.window_room) assert (sweep_step_ready);
+      if (sweep_step_kill && (passed >= 1) && u_ctl.window_room) assert (sweep_step_ready);
     end
   end
 

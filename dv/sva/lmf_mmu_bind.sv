@@ -115,6 +115,7 @@ bind lmf_mmu_ctl lmf_mmu_ctl_chk #(
     .step_taken  (take_dec || take_sweep || take_ret || take_bind),
     .sweep_wait  (sweep_step_valid && !take_sweep),
     .sweep_take  (take_sweep),
+    .sweep_kill  (sweep_step_kill),
     .window_take (take_ret),
     .window_room (window_room),
     .b_s0_valid  (b_s0_valid_reg),

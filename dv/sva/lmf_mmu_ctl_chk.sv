@@ -14,6 +14,7 @@ module lmf_mmu_ctl_chk #(
     input logic             step_taken,
     input logic             sweep_wait,
     input logic             sweep_take,
+    input logic             sweep_kill,
     input logic             window_take,
     input logic             window_room,
     input logic             b_s0_valid,
@@ -68,5 +69,9 @@ module lmf_mmu_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (passed == SWEEP_HOLD) && window_room |->
       sweep_take)
   else $error("sweep step held after the hold ran out");
+  a_kill_sweep_goes :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_kill && (passed >= 1) && window_room |->
+      sweep_take)
+  else $error("kill sweep step passed by more than one retire step");
 
 endmodule

@@ -20,6 +20,7 @@ module lmf_mmu_ctl #(
     input  wire                       sweep_step_valid,
     output wire                       sweep_step_ready,
     input  wire [`LMF_MMU_STEP_W-1:0] sweep_step,
+    input  wire                       sweep_step_kill,
 
     // bind results, one per bind step
     output wire bind_done_valid,
@@ -82,6 +83,7 @@ module lmf_mmu_ctl #(
   localparam DECQ_CREDIT = 3;  // issued step and two stages
   localparam RELQ_SWEEP = 2;  // queued versions above which the sweep waits
   localparam [2:0] SWEEP_HOLD = 3'd4;  // retire steps after which a waiting sweep step goes
+  localparam [2:0] KILL_HOLD = 3'd1;  // the same for a kill sweep
   localparam integer HANDLE_LAST_INDEX = HANDLES - 1;
   localparam [HANDLE_W-1:0] HANDLE_ONE = 1;
   localparam [HANDLE_W-1:0] HANDLE_LAST = HANDLE_LAST_INDEX[HANDLE_W-1:0];
@@ -189,7 +191,9 @@ module lmf_mmu_ctl #(
   // than RELQ_SWEEP versions are queued, because a full queue would close the release lane to every
   // other context and put their freed pages behind the whole sweep. After SWEEP_HOLD retire steps
   // taken past a waiting sweep step, that step goes anyway, so a steady stream of other contexts'
-  // retires cannot hold a kill off for long.
+  // retires cannot hold a kill off for long. A kill sweep step goes after one retire step, because
+  // several contexts faulting together beside a steady stream of retires must each get their pages
+  // back within the kill budget, and only a job release sweep waits for four.
   // A sweep step may run beside bind steps, because a context's handle bank is only swept after
   // its last bind step has left the bind lane, and it takes no bind step until the sweep ends.
   reg               b_s0_valid_reg;
@@ -197,7 +201,7 @@ module lmf_mmu_ctl #(
   reg               r_s0_valid_reg;
   reg  [STEP_W-1:0] r_s0_step_reg;
   reg  [       2:0] sweep_held_reg;  // retire steps taken past the waiting sweep step
-  wire              sweep_due = (sweep_held_reg == SWEEP_HOLD);
+  wire              sweep_due = sweep_step_kill ? (sweep_held_reg >= KILL_HOLD) : (sweep_held_reg == SWEEP_HOLD);
   wire              relq_room = relq_count <= (RELQ_DEPTH - RELQ_CREDIT);
   wire              sweep_room = (relq_count <= RELQ_SWEEP) || sweep_due;
   wire              decq_room = decq_count <= (DECQ_DEPTH - DECQ_CREDIT);

@@ -41,7 +41,8 @@ module lmf_mmu_sweep (
     // control pipeline
     output wire                       step_valid,
     input  wire                       step_ready,
-    output wire [`LMF_MMU_STEP_W-1:0] step
+    output wire [`LMF_MMU_STEP_W-1:0] step,
+    output wire                       step_kill
 );
 
   localparam CTXS = `LMF_CTXS;
@@ -260,6 +261,7 @@ module lmf_mmu_sweep (
 
   assign step_valid     = (engine_reg == E_RUN) && handle_valid_reg;
   assign step           = step_word;
+  assign step_kill      = engine_kill_reg;
   assign closing        = kill_closing_reg | jrel_closing_reg;
   assign kill_start     = kill_new;
   assign kill_start_ctx = kill_ctx;

@@ -348,6 +348,7 @@ module lmf_mmu_top #(
   wire              sweep_step_valid;
   wire              sweep_step_ready;
   wire [STEP_W-1:0] sweep_step;
+  wire              sweep_step_kill;
 
   lmf_mmu_sweep u_sweep (
       .clk           (clk),
@@ -372,7 +373,8 @@ module lmf_mmu_top #(
       .jrel_start_ctx(jrel_start_ctx),
       .step_valid    (sweep_step_valid),
       .step_ready    (sweep_step_ready),
-      .step          (sweep_step)
+      .step          (sweep_step),
+      .step_kill     (sweep_step_kill)
   );
 
   // CONTROL PIPELINE
@@ -417,6 +419,7 @@ module lmf_mmu_top #(
       .sweep_step_valid  (sweep_step_valid),
       .sweep_step_ready  (sweep_step_ready),
       .sweep_step        (sweep_step),
+      .sweep_step_kill   (sweep_step_kill),
       .bind_done_valid   (bind_done_valid),
       .bind_done_err     (bind_done_err),
       .bind_done_unmapped(bind_done_unmapped),

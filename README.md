@@ -40,7 +40,7 @@ contained to the context that owns it.
 ## Features
 
 - One clock and one synchronous active-low reset. AXI4-Lite register slave, a 512-bit AXI4 data master
-  with 32 data bursts and 4 ring bursts in flight, and a read-only 512-bit key master with 32 bursts.
+  with 32 data bursts in flight and ring traffic on IDs of its own context, and a read-only 512-bit key master with 32 bursts.
   Both masters take read data and write responses in the cycle they are offered.
 - 16 contexts with descriptor rings in host memory, admission in arrival order against per-context page
   quotas, parameter blocks, completion records, per-context host address windows and one interrupt.
@@ -137,22 +137,25 @@ the requirements.
 | one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make test` (`dv/top/top_mul_rate`) |
 | the arithmetic unit alone at 256 lanes, one product, issue to completion, shipped lane and lane two stages deeper | 282 and 282 cycles | 284 | `make test` (`dv/unit/mau_target`, `mau_target_deep`) |
 | first limb read of the first job after reset, from its doorbell, after reset and after a reset in mid-traffic | 140 cycles each | 300 | `make test` (`dv/top/top_first_read`) |
-| pages of a faulted context holding 1,920 of 2,048 pages back in use, from the abort to the admission of a job needing them, two other contexts running | 277 cycles | 5,000 | `make test` (`dv/top/top_contain_release`) |
-| the same release with fifteen other contexts running chains of products and sums, from the abort to the kill acknowledge | 577 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
-| those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 3.4 % higher | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`) |
-| other contexts' work across a fault, beside the victim's whole job and with the fault | 13,400 and 13,150 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
-| the same work alone and with the fault, so that only the kill and the victim's work up to it are compared | 12,990 and 13,122 cycles, 1.02 % more (fails, known) | at most 1 % more | `make test` (`dv/top/top_contain_throughput_alone`) |
-| four contexts aborted together, each with a read held by memory for 16,000 cycles, from the last abort to the admission of a job needing their pages | 839 cycles | 5,000 | `make test` (`dv/top/top_kill_four_held`) |
-| two contexts aborted while the window is full behind reads held for 8,000 cycles, one of them with its LOAD waiting for a slot, abort to the admission of a job needing their pages, and to each record | 292, 274 and 533 cycles | 5,000 | `make test` (`dv/top/top_kill_full_window`) |
-| a 224-page job of a live context beside four aborts with reads held for 6,000 cycles, from the last abort to its admission, and its job time against the same job alone | 812 cycles, 720 against 720 cycles | 5,000, at most 1 % more | `make test` (`dv/top/top_kill_held_loads_live`) |
-| five contexts faulted by a SLVERR, a watchdog and three aborts, from the last abort to the admission of the job needing the aborted contexts' pages | 873 cycles | 5,000 | `make test` (`dv/top/top_kill_mixed_causes`) |
-| a running context's retire rate across those five faults | 3.30 % lower (fails, known) | at most 1 % lower | `make test` (`dv/top/top_kill_mixed_causes`) |
-| a running context's retire rate in the 5,000 cycles after those aborts against the 5,000 before | 1.16 % lower (fails, known) | at most 1 % lower | `make test` (`dv/top/top_kill_four_held`) |
-| abort of the admission queue's head waiting for pages, abort to its record, and to the admission of the job behind it | 539 and 17 cycles | 5,000 | `make test` (`dv/top/top_abort_queue_head`) |
-| dispatch from 1, 2, 8 and 12 contexts of sequences of 255 NOPs, released together, cycles between one context's micro-operations | 8.00, 8.00, 8.00 and 11.95 | 8, 8, 8 and 12 | `make test` (`dv/top/top_dispatch_rate`) |
+| pages of a faulted context holding 1,920 of 2,048 pages back in use, from the abort to the admission of a job needing them, two other contexts running | 289 cycles | 5,000 | `make test` (`dv/top/top_contain_release`) |
+| the same release with fifteen other contexts running chains of products and sums, from the abort to the kill acknowledge | 366 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
+| those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 5.0 % higher | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`) |
+| other contexts' work across a fault, beside the victim's whole job and with the fault | 13,113 and 12,874 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
+| the same work alone and with the fault, so that only the kill and the victim's work up to it are compared | 12,699 and 12,845 cycles, 1.15 % more (fails, known) | at most 1 % more | `make test` (`dv/top/top_contain_throughput_alone`) |
+| four contexts aborted together, each with a read held by memory for 16,000 cycles, from the last abort to the admission of a job needing their pages | 109 cycles | 5,000 | `make test` (`dv/top/top_kill_four_held`) |
+| two contexts aborted while the window is full behind reads held for 8,000 cycles, one of them with its LOAD waiting for a slot, abort to the admission of a job needing their pages, and to each record | 38, 19 and 40 cycles | 5,000 | `make test` (`dv/top/top_kill_full_window`) |
+| a 224-page job of a live context beside four aborts with reads held for 6,000 cycles, from the last abort to its admission, and its job time against the same job alone | 96 cycles, 479 against 479 cycles | 5,000, at most 1 % more | `make test` (`dv/top/top_kill_held_loads_live`) |
+| five contexts faulted by a SLVERR, a watchdog and three aborts, from the last abort to the admission of the job needing the aborted contexts' pages | 76 cycles | 5,000 | `make test` (`dv/top/top_kill_mixed_causes`) |
+| a running context's retire rate across those five faults | 1.16 % lower (fails, known) | at most 1 % lower | `make test` (`dv/top/top_kill_mixed_causes`) |
+| a running context's retire rate in the 5,000 cycles after those aborts against the 5,000 before | no drop (0.00 %) | at most 1 % lower | `make test` (`dv/top/top_kill_four_held`) |
+| four contexts aborted with their descriptor fetches held by memory for 16,000 cycles and a fifth with no bursts: last abort to the admission of a job needing their pages, the fifth's abort to its record, and a running context's job beside them against alone | 59 cycles, 87 cycles, 12,003 against 12,001 cycles | 5,000, 5,000, at most 1 % more | `make test` (`dv/top/top_kill_ring_held`) |
+| two contexts aborted with their twiddle table fills held by memory: a third aborted context's record after its abort, and a live context's transform job against the same job before the aborts | 111 cycles, 3,953 against 3,953 cycles | 5,000, at most 1 % more | `make test` (`dv/top/top_kill_twiddle_held`) |
+| nine contexts aborted together beside six busy ones: pages back after the last abort, the last record, and the busy contexts' retire rate | 413 cycles, 415 cycles, 0.63 % higher | 5,000, 5,000, at most 1 % lower | `make test` (`dv/top/top_kill_nine_busy`) |
+| abort of the admission queue's head waiting for pages, abort to its record, and to the admission of the job behind it | 25 and 17 cycles | 5,000 | `make test` (`dv/top/top_abort_queue_head`) |
+| dispatch from 1, 2, 8 and 12 contexts of sequences of 255 NOPs, released together, cycles between one context's micro-operations | 8.00, 8.00, 8.00 and 12.00 | 8, 8, 8 and 12 | `make test` (`dv/top/top_dispatch_rate`) |
 | the same with FREEs of unmapped handles from 8 contexts | 8.00 cycles | 8 | `make test` (`dv/top/top_dispatch_rate`) |
-| a mix of one ADD over a mapped handle, one FREE of a mapped handle, one MONO, 31 FREEs of unmapped handles and NOPs in each pass of 128, from 8 contexts, 16 lanes, N = 1,024 | 8.58 cycles (fails, known) | 8 | `make test` (`dv/top/top_dispatch_mix_16`) |
-| a mix of 11 operations on limbs (ADD, NEG, MONO, FREE of mapped handles) and 5 NOPs in each pass of 16, from 8 contexts, 256 lanes, N = 1,024 | not run | 8 | `make top-target` (`dv/top/top_dispatch_mix`) |
+| a mix of one ADD over a mapped handle, one FREE of a mapped handle, one MONO, 31 FREEs of unmapped handles and NOPs in each pass of 128, from 8 contexts, 16 lanes, N = 1,024 | 8.18 cycles (fails, known) | 8 | `make test` (`dv/top/top_dispatch_mix_16`) |
+| a mix of 11 operations on limbs (ADD, NEG, MONO, FREE of mapped handles) and 5 NOPs in each pass of 16, from 8 contexts, 256 lanes, N = 1,024 | 64.26 cycles (fails) | 8 | `make top-target` (`dv/top/top_dispatch_mix`, run on its own) |
 | FAULT_COUNT[6] after a LOAD with two bursts answered SLVERR, FAULT_COUNT[7] after such a KEY_LOAD, and FAULT_COUNT[6] after an error on a held read of an aborted LOAD | 2, 2 and 1 | 2, 2 and 1 | `make test` (`dv/top/top_count_data_slverr`, `top_count_key_slverr`, `top_count_held_abort`) |
 | fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,098 scratchpad upsets corrected, 893 of 893 live lane upsets retried, 8 masked by the campaign's rules, 1 on an idle register, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
 | programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 512,317 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
@@ -162,14 +165,14 @@ the requirements.
 | key switch at N = 65,536 and L = 5, 256 lanes, admission to record | not measured, the run was stopped by the target's one-hour limit on a loaded host (1,063,823 cycles on a tree before the arithmetic unit's present lane and the scratchpad's bank arbiters) | none | `make top-target` (`dv/top/top_keyswitch_levels_65536`) |
 | 65,536-word limb load, 512 cycles of memory latency, ring traffic running | 4,096 beats in 4,829 cycles | none | `make test` (`dv/unit/dma_rate`) |
 | 4,096-word store at 256 lanes | 443 cycles | 444 (the two-row flop queue) | `make test` (`dv/unit/dma_rate`) |
-| pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 520 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
+| pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 299 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
 | line and branch coverage of the RTL over the Verilator runs of `make test`, exclusions listed with reasons | 99.8 % of 6,150 lines and 99.0 % of 2,302 branches | 90 % each | `make coverage` |
 | cover points of the bound checkers | 201 of 256 hit, the other 55 listed as known misses | every point | `make coverage` |
 | formal proofs | 11 proofs pass, 10 unbounded and the page pool bounded at 10 cycles | every proof | `make formal` |
 | mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
-| protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, on an earlier tree (not run on this one) | 519,614, 835,128, 1,320,813 and 730,824 states, no error | no error | `make model` |
+| protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, this tree | 519,614, 835,128, 1,159,637 and 866,660 states, no error | no error | `make model` |
 | layout of `lmf_host_top` at 16 lanes, 2,500 ps | 1,436 cells, slow corner setup +1,262.2 ps and hold +22.8 ps, fast corner +1,361.4 ps and +1.8 ps, 0 router violations | no negative slack, 0 violations | `make pnr` |
 | netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X (host netlist of 1,032 cells, reliability unit netlist of 38,291 cells, this tree) | pass | `make netlist-sim` |
 | CI, `bash .ci/run` on clean clones of this tree's RTL and tests, eight cores, not pinned, beside other jobs | first run: 62 minutes (lint 224 s, test 2,134 s, coverage 7 s, elab 523 s, formal 353 s, mutants 476 s), 18,466 CPU s, `185 passed, 1 failed`, the failure being `make coverage` on 7 cover points of the FIFO checkers at the top, which `dv/coverage/known_misses.tsv` now lists. Second run, with that list: lint, coverage and every test passed (test 2,364 s, 15,149 CPU s) but `top_bfv_mul_depth2_4096`, which the runner's 20-minute limit for a Verilator run stopped on the loaded host after it had passed in the first run. Top-level runs now get an hour, and no run has been made since that change | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
@@ -214,30 +217,35 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   context's 1,904 pages at 16 lanes (the smallest limb takes 16 pages), so the others' rate still
   depends on admission and rises after the abort. Its checks that a kill does not pause other
   contexts (longest bind wait and retire gap during the kill against the longest before it) depend on
-  the load: they pass with 0 against 0 cycles and 106 against 110 here, and failed for two other
+  the load: they pass with 0 against 0 cycles and 105 against 110 here, and failed for two other
   chain lengths that were tried. The memory manager's kill sweep waits while more than two versions
   queue for release, for at most four bind or retire steps of other contexts. Neither the hold nor
   its bound is in the Murphi control pipeline model, and the bound is proved in pipeline steps
   (`make formal`), not measured in cycles under a steady stream of releases.
-- `top_kill_four_held` and `top_kill_mixed_causes` fail (known failing) on a running context's retire
-  rate. Four contexts aborted with back-to-back writes, each with a read that memory holds for 16,000
-  cycles, have their pages back 839 cycles after the last abort and one ABORT record each, but the
-  running context's retire rate drops by 1.16 % in the 5,000 cycles after the aborts against the 1 %
-  limit. Across five faults of three causes it drops by 3.30 %. The drop is the same with the DMA's
-  operation entries freed at the kill and with the two-lane memory manager, so neither is its cause,
-  and the cause has not been found. One context killed while the fifteen others free versions as fast
-  as they can has no top-level test.
-- Kills are served one at a time and each sweeps all 256 handles of its context. At about 577 cycles a
-  kill beside busy contexts, the ninth of nine contexts faulted together would get its pages back
-  after about 5,200 cycles, over the 5,000 of the specification (worked from the documents, not run).
+- `top_kill_mixed_causes` fails (known failing) on a running context's retire rate, which drops by
+  1.16 % across five faults of three causes against the 1 % limit. The kills themselves do not slow
+  it (`top_kill_four_held` passes with no drop). The drop comes from the job admitted into the
+  aborted contexts' pages: its LOAD and STORE share scratchpad banks with the running context's
+  ADDs, which took 127, 155 and 134 cycles instead of 118 in a traced run while the bank arbiters
+  held the arithmetic unit's first read port for 40 cycles and its write port for 22 (traced on the
+  tree before the sweep change, not on this one). One context killed while the fifteen others free
+  versions as fast as they can has no top-level test.
+- Kills are served one at a time. Each sweep visits the handles that its context has written, other
+  than by FREE, since its last sweep, so a context that has written all 256 handles still takes 256
+  release-lane steps, and beside a stream of retire steps that fills the release lane a kill sweep
+  gets every other cycle. More than about nine such contexts faulted together beside such a stream
+  would get their pages back after more than 5,000 cycles (worked from the documents, not run). Nine
+  contexts with few written handles aborted together beside six busy ones have their pages back 413
+  cycles after the last abort (`top_kill_nine_busy`).
+- A context whose OK record waits for room in a full completion ring when it is aborted: the
+  documents do not say whether that record is written before the fault record, and no test does it.
 - A killed operation's bursts held by memory keep their AXI IDs and credits until they return, and
-  later bursts on the same ID wait behind them. Each ring slot is its own AXI ID, so ring reads of
-  killed contexts held by memory can hold all four ring slots, and a fault record then waits for
-  them. A stopped operation that is not killed (an error response on one of its bursts) keeps its
-  table entry until its bursts drain.
-- A killed NTT operation whose twiddle request the streamer has not yet accepted waits for the
-  streamer's one held request, which can wait for another context's abandoned fill to drain (worked
-  from the RTL, not run). A twiddle slot in DROP likewise waits for its dead fill.
+  later bursts on the same ID wait behind them. Dead bursts of abandoned twiddle fills likewise keep
+  their key master IDs and credits, so three abandoned 192-beat fills whose reads memory holds can
+  take all 32 IDs, and live key loads and table fills then wait for those reads (worked from the
+  documents, not run). A stopped operation that is not killed (an error response on one of its
+  bursts) keeps its table entry until its bursts drain. A completion record in flight at a kill is
+  kept, but no test puts one there.
 - Faulted contexts that wait for their kill keep their window credit. Not tested.
 - A fault reaches its context two cycles after its report, so a JOB_END that retires in those cycles
   (a job that ends exactly at its watchdog budget) still gets an OK record, followed by a fault record
@@ -247,26 +255,38 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   but releases the context in the reliability unit, so a late error response of the dead job starts a
   second kill and a second record. An aborted admission head is answered only when its own kill
   starts, so the contexts queued behind it wait for every kill ahead of it. Neither is tested.
-- A bind that fails after some of its steps are taken: the documents do not say which steps are
-  undone, and no test puts a bind that reads the failed entry's destination right behind it.
+- A bind that fails after some of its steps are taken changes its destination handle, although the
+  documents say that a refused bind binds nothing. `mmu_failed_bind` fails (known failing): after a
+  COPY or ADD refused with `FAULT_UNMAPPED`, a STORE of the unmapped destination is bound, and a
+  STORE of a committed destination is bound to a version without pages. No page is lost, the kill
+  sweep returns the stray versions, and the faulted context issues nothing more, so the effect stays
+  in that context (`dv/unit/mmu_failed_bind`, unit level only).
 - `top_contain_throughput_alone` fails (known failing). Against the two other contexts run alone,
-  the fault costs them 13,122 against 12,990 cycles (1.02 %, limit 1 %). This baseline also
+  the fault costs them 12,845 against 12,699 cycles (1.15 %, limit 1 %). This baseline also
   charges the victim's work up to the abort to the kill. A variant run outside the suite, with the
   victim halted at the abort point instead, gave 13,111 cycles with the fault against 13,222 halted.
   `top_contain_throughput` keeps the victim's whole job in its baseline and passes.
-- The memory manager binds one limb step per cycle and releases one step per cycle, so a one-limb ADD
-  over a mapped destination takes 3 bind and 4 release steps and binds at one every 4 cycles for the
-  block, and a one-limb LOAD over a mapped handle at one every 2. Only FREEs of unmapped handles and
-  micro-operations with nothing to bind reach one per cycle, so a stream of micro-operations on limbs
-  from 8 contexts misses the 8 cycles per context of the specification. `top_dispatch_mix_16` fails
-  (known failing) at 8.58 cycles, and its 256-lane form `top_dispatch_mix` has not run. The ADD and
-  LOAD rates are derived from step counts, not measured.
-- The two lanes of the memory manager meet on one handle, one version or one context only in the
-  random traffic of the `mmu` unit tests, under the checkers, which replay both lanes in issue order.
-  No directed case puts a bind and a retire of one version, or an increment beside the drop that
-  releases it, in one cycle. When both lanes find a control-RAM double error in one cycle, only the
-  bind lane's is logged. Deferred drops go ahead of the sweep in the release lane, bounded by the
-  window but without a proof.
+- Micro-operations on limbs from 8 contexts do not reach 8 cycles per micro-operation of each
+  context. At 16 lanes the bind port takes one cycle for each micro-operation with nothing to bind
+  and one for each limb step, the binding rates of the interface specification, so each pass of 128
+  micro-operations of `top_dispatch_mix_16` needs 131 bind cycles and the test fails (known failing)
+  at 8.18 cycles (3,144 cycles for 384, limit 3,080). At 256 lanes `top_dispatch_mix` fails at 64.26
+  cycles. One-limb ADDs alone from 8 contexts left the arithmetic unit one ADD every 42 cycles, and
+  MONOs alone left the permutation unit one every 19 (runs of the 256-lane build outside the suite,
+  with sequences that are not committed). Traces at 16 lanes show why: the permutation unit holds one
+  operation and takes no other until its rows are written (50 cycles of overhead on a 64-row MONO),
+  and the arithmetic unit's write stream asks for the next operation's destination translation only
+  after the current one completes (17 cycles on a 64-row ADD). The 256-lane intervals were not traced.
+  The release lane's step counts (a one-limb ADD over a mapped destination takes 3 bind and 4 release
+  steps) would limit the 256-lane mix to about 12.5 cycles even with those mended (worked from the
+  documents).
+- The two lanes of the memory manager meet in one cycle in the directed cases of `dv/unit/mmu_lanes`
+  (a source bind beside the retire that drops an older reference, a destination bind that replaces a
+  version beside a reader's retire, a FREE beside its writer's commit, job releases and kills beside
+  another context's traffic), timed from the documented pipeline latencies rather than seen at the
+  ports. When both lanes find a control-RAM double error in one cycle, only the bind lane's is
+  logged, and no test makes one. Deferred drops go ahead of the sweep in the release lane, bounded
+  by the window but without a proof.
 - The bind queue of four hides short stalls from the bind port, so `kill_bind_wait` in
   `top_contain_release_busy` sees a pause only once the queue fills. The scoreboard's unit test
   returns bind results in transfer order only.
