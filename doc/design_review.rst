@@ -351,7 +351,7 @@ the covering test has not landed or fails, the row says so.
        still run one at a time, and contexts that have written all 256 handles still take 256 steps
        each. Listed in the known issues.
      - ``top_kill_four_held`` (four contexts), ``top_kill_nine_busy`` (nine contexts with few written
-       handles beside six busy ones, pages back 413 cycles after the last abort).
+       handles beside six busy ones, pages back 408 cycles after the last abort).
    * - R4-3
      - A context is aborted while its next micro-operation waits for a window slot, and the window is full
        of other contexts' entries behind reads that memory holds for 16,000 cycles. The offered

@@ -1316,8 +1316,8 @@ context 9 reads END until the last of them returns. The mixed test therefore ans
 of that limb after the same 8,000 cycles, so the SLVERR's read address plus its latency bounds the
 fault.
 
-We ran the three tests in Verilator on this tree. All three fail, and each run takes under
-3 s of wall time.
+We first ran the three tests in Verilator on the tree before the kill and DMA table mends that they
+led to. All three failed, and each run took under 3 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1371,8 +1371,9 @@ the watchdog's kill reaches context 8 116 cycles after its count reaches the bud
 record reads 8,316), while the kill of context 9 is under way. Its pages and the aborted
 contexts' still came back in time.
 
-We ran the ring, twiddle and nine kill tests in Verilator on this tree with
-``JOBS=2 dv/scripts/run_all.sh``. The nine kill test passes and the other two fail.
+We first ran the ring, twiddle and nine kill tests in Verilator with ``JOBS=2 dv/scripts/run_all.sh``
+on the tree before the ring IDs of each context, the freeing of abandoned twiddle slots and the
+sweep of written handles. The nine kill test passed and the other two failed.
 
 .. list-table::
    :header-rows: 1
@@ -1424,6 +1425,9 @@ dead fills hold. Every other check of the two tests passed, among them one recor
 live context's result. In the nine kill test the kills took about 300 cycles each. The busy
 contexts retire about 98 operations in each 5,000-cycle window, so one retire more or less is about
 1 % of the rate, and the rate check has no margin for the phase of the windows.
+
+On the present tree all six kill tests of these two tables pass except the retire rate of
+``top_kill_mixed_causes``. The README's measured results give their present figures.
 
 Memory manager lanes
 ~~~~~~~~~~~~~~~~~~~~

@@ -137,11 +137,11 @@ the requirements.
 | one such product alone, doorbell-to-record difference, no target | 296 cycles | none | `make test` (`dv/top/top_mul_rate`) |
 | the arithmetic unit alone at 256 lanes, one product, issue to completion, shipped lane and lane two stages deeper | 282 and 282 cycles | 284 | `make test` (`dv/unit/mau_target`, `mau_target_deep`) |
 | first limb read of the first job after reset, from its doorbell, after reset and after a reset in mid-traffic | 140 cycles each | 300 | `make test` (`dv/top/top_first_read`) |
-| pages of a faulted context holding 1,920 of 2,048 pages back in use, from the abort to the admission of a job needing them, two other contexts running | 289 cycles | 5,000 | `make test` (`dv/top/top_contain_release`) |
-| the same release with fifteen other contexts running chains of products and sums, from the abort to the kill acknowledge | 366 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
-| those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 5.0 % higher | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`) |
-| other contexts' work across a fault, beside the victim's whole job and with the fault | 13,113 and 12,874 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
-| the same work alone and with the fault, so that only the kill and the victim's work up to it are compared | 12,699 and 12,845 cycles, 1.15 % more (fails, known) | at most 1 % more | `make test` (`dv/top/top_contain_throughput_alone`) |
+| pages of a faulted context holding 1,920 of 2,048 pages back in use, from the abort to the admission of a job needing them, two other contexts running | 279 cycles | 5,000 | `make test` (`dv/top/top_contain_release`) |
+| the same release with fifteen other contexts running chains of products and sums, from the abort to the kill acknowledge | 375 cycles | 5,000 | `make test` (`dv/top/top_contain_release_busy`) |
+| those fifteen contexts' retire rate in the 5,000 cycles after the abort against the 5,000 before | 5.2 % higher | at most 1 % lower | `make test` (`dv/top/top_contain_release_busy`) |
+| other contexts' work across a fault, beside the victim's whole job and with the fault | 13,113 and 12,860 cycles | at most 1 % more | `make test` (`dv/top/top_contain_throughput`) |
+| the same work alone and with the fault, so that only the kill and the victim's work up to it are compared | 12,699 and 12,833 cycles, 1.06 % more (fails, known) | at most 1 % more | `make test` (`dv/top/top_contain_throughput_alone`) |
 | four contexts aborted together, each with a read held by memory for 16,000 cycles, from the last abort to the admission of a job needing their pages | 109 cycles | 5,000 | `make test` (`dv/top/top_kill_four_held`) |
 | two contexts aborted while the window is full behind reads held for 8,000 cycles, one of them with its LOAD waiting for a slot, abort to the admission of a job needing their pages, and to each record | 38, 19 and 40 cycles | 5,000 | `make test` (`dv/top/top_kill_full_window`) |
 | a 224-page job of a live context beside four aborts with reads held for 6,000 cycles, from the last abort to its admission, and its job time against the same job alone | 96 cycles, 479 against 479 cycles | 5,000, at most 1 % more | `make test` (`dv/top/top_kill_held_loads_live`) |
@@ -150,7 +150,7 @@ the requirements.
 | a running context's retire rate in the 5,000 cycles after those aborts against the 5,000 before | no drop (0.00 %) | at most 1 % lower | `make test` (`dv/top/top_kill_four_held`) |
 | four contexts aborted with their descriptor fetches held by memory for 16,000 cycles and a fifth with no bursts: last abort to the admission of a job needing their pages, the fifth's abort to its record, and a running context's job beside them against alone | 59 cycles, 87 cycles, 12,003 against 12,001 cycles | 5,000, 5,000, at most 1 % more | `make test` (`dv/top/top_kill_ring_held`) |
 | two contexts aborted with their twiddle table fills held by memory: a third aborted context's record after its abort, and a live context's transform job against the same job before the aborts | 111 cycles, 3,953 against 3,953 cycles | 5,000, at most 1 % more | `make test` (`dv/top/top_kill_twiddle_held`) |
-| nine contexts aborted together beside six busy ones: pages back after the last abort, the last record, and the busy contexts' retire rate | 413 cycles, 415 cycles, 0.63 % higher | 5,000, 5,000, at most 1 % lower | `make test` (`dv/top/top_kill_nine_busy`) |
+| nine contexts aborted together beside six busy ones: pages back after the last abort, the last record, and the busy contexts' retire rate | 408 cycles, 410 cycles, 0.63 % higher | 5,000, 5,000, at most 1 % lower | `make test` (`dv/top/top_kill_nine_busy`) |
 | abort of the admission queue's head waiting for pages, abort to its record, and to the admission of the job behind it | 25 and 17 cycles | 5,000 | `make test` (`dv/top/top_abort_queue_head`) |
 | dispatch from 1, 2, 8 and 12 contexts of sequences of 255 NOPs, released together, cycles between one context's micro-operations | 8.00, 8.00, 8.00 and 12.00 | 8, 8, 8 and 12 | `make test` (`dv/top/top_dispatch_rate`) |
 | the same with FREEs of unmapped handles from 8 contexts | 8.00 cycles | 8 | `make test` (`dv/top/top_dispatch_rate`) |
@@ -235,7 +235,7 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   release-lane steps, and beside a stream of retire steps that fills the release lane a kill sweep
   gets every other cycle. More than about nine such contexts faulted together beside such a stream
   would get their pages back after more than 5,000 cycles (worked from the documents, not run). Nine
-  contexts with few written handles aborted together beside six busy ones have their pages back 413
+  contexts with few written handles aborted together beside six busy ones have their pages back 408
   cycles after the last abort (`top_kill_nine_busy`).
 - A context whose OK record waits for room in a full completion ring when it is aborted: the
   documents do not say whether that record is written before the fault record, and no test does it.
@@ -262,7 +262,7 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   sweep returns the stray versions, and the faulted context issues nothing more, so the effect stays
   in that context (`dv/unit/mmu_failed_bind`, unit level only).
 - `top_contain_throughput_alone` fails (known failing). Against the two other contexts run alone,
-  the fault costs them 12,845 against 12,699 cycles (1.15 %, limit 1 %). This baseline also
+  the fault costs them 12,833 against 12,699 cycles (1.06 %, limit 1 %). This baseline also
   charges the victim's work up to the abort to the kill. A variant run outside the suite, with the
   victim halted at the abort point instead, gave 13,111 cycles with the fault against 13,222 halted.
   `top_contain_throughput` keeps the victim's whole job in its baseline and passes.
