@@ -155,7 +155,7 @@ the requirements.
 | dispatch from 1, 2, 8 and 12 contexts of sequences of 255 NOPs, released together, cycles between one context's micro-operations | 8.00, 8.00, 8.00 and 12.00 | 8, 8, 8 and 12 | `make test` (`dv/top/top_dispatch_rate`) |
 | the same with FREEs of unmapped handles from 8 contexts | 8.00 cycles | 8 | `make test` (`dv/top/top_dispatch_rate`) |
 | a mix of one ADD over a mapped handle, one FREE of a mapped handle, one MONO, 31 FREEs of unmapped handles and NOPs in each pass of 128, from 8 contexts, 16 lanes, N = 1,024 | 8.18 cycles (fails, known) | 8 | `make test` (`dv/top/top_dispatch_mix_16`) |
-| a mix of 11 operations on limbs (ADD, NEG, MONO, FREE of mapped handles) and 5 NOPs in each pass of 16, from 8 contexts, 256 lanes, N = 1,024 | 64.26 cycles (fails) | 8 | `make top-target` (`dv/top/top_dispatch_mix`, run on its own) |
+| a mix of 11 operations on limbs (ADD, NEG, MONO, FREE of mapped handles) and 5 NOPs in each pass of 16, from 8 contexts, 256 lanes, N = 1,024 | 64.50 cycles (fails) | 8 | `make top-target` (`dv/top/top_dispatch_mix`, run on its own) |
 | FAULT_COUNT[6] after a LOAD with two bursts answered SLVERR, FAULT_COUNT[7] after such a KEY_LOAD, and FAULT_COUNT[6] after an error on a held read of an aborted LOAD | 2, 2 and 1 | 2, 2 and 1 | `make test` (`dv/top/top_count_data_slverr`, `top_count_key_slverr`, `top_count_held_abort`) |
 | fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,098 scratchpad upsets corrected, 893 of 893 live lane upsets retried, 8 masked by the campaign's rules, 1 on an idle register, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
 | programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 512,317 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
@@ -168,14 +168,14 @@ the requirements.
 | pages of a killed context returned in the memory manager, others allocating | 1,984 pages in 299 cycles | 5,000 cycles | `make test` (`dv/unit/mmu_release`) |
 | single-bit upsets in every register of the multiplier lane (Verilator) | 2,872 injected, 0 silent | 0 silent | `make test` (`dv/unit/modmul`) |
 | single-bit upsets in the modular adder and subtractor | 3,376 injected, 0 silent | 0 silent | `make test` (`dv/unit/modadd`) |
-| line and branch coverage of the RTL over the Verilator runs of `make test`, exclusions listed with reasons | 99.8 % of 6,150 lines and 99.0 % of 2,302 branches | 90 % each | `make coverage` |
-| cover points of the bound checkers | 201 of 256 hit, the other 55 listed as known misses | every point | `make coverage` |
+| line and branch coverage of the RTL over the Verilator runs of `make test`, exclusions listed with reasons | 99.8 % of 6,280 lines and 98.9 % of 2,364 branches | 90 % each | `make coverage` |
+| cover points of the bound checkers | 202 of 257 hit, the other 55 listed as known misses | every point | `make coverage` |
 | formal proofs | 11 proofs pass, 10 unbounded and the page pool bounded at 10 cycles | every proof | `make formal` |
 | mutants | 26 killed, 3 proved equivalent, 1 waived, 0 survived | 30 rows, at most 2 waived | `make mutants`, `make mutants-proof` |
 | protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, this tree | 519,614, 835,128, 1,159,637 and 866,660 states, no error | no error | `make model` |
 | layout of `lmf_host_top` at 16 lanes, 2,500 ps | 1,436 cells, slow corner setup +1,262.2 ps and hold +22.8 ps, fast corner +1,361.4 ps and +1.8 ps, 0 router violations | no negative slack, 0 violations | `make pnr` |
 | netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X (host netlist of 1,032 cells, reliability unit netlist of 38,291 cells, this tree) | pass | `make netlist-sim` |
-| CI, `bash .ci/run` on clean clones of this tree's RTL and tests, eight cores, not pinned, beside other jobs | first run: 62 minutes (lint 224 s, test 2,134 s, coverage 7 s, elab 523 s, formal 353 s, mutants 476 s), 18,466 CPU s, `185 passed, 1 failed`, the failure being `make coverage` on 7 cover points of the FIFO checkers at the top, which `dv/coverage/known_misses.tsv` now lists. Second run, with that list: lint, coverage and every test passed (test 2,364 s, 15,149 CPU s) but `top_bfv_mul_depth2_4096`, which the runner's 20-minute limit for a Verilator run stopped on the loaded host after it had passed in the first run. Top-level runs now get an hour, and no run has been made since that change | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone of this tree's RTL and tests, eight cores, not pinned, beside other jobs | 32 minutes (lint 166 s, test 1,230 s, coverage 6 s, elab 170 s, formal 147 s, mutants 191 s), 9,424 CPU s, `198 passed, 0 failed` | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
 the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
@@ -195,7 +195,7 @@ last. Slow corner, 2.5 ns, ASAP7, before placement, cells and area without the m
 | `lmf_ctx_top` | +85.8 ps | 88,192 | 12,313.2 um2 | `make synth` step |
 | `lmf_cmd_top`, before the guarded entries and the tree mode | +168.8 ps | 69,263 | 9,737.2 um2 | `make synth` step |
 | `lmf_sb_top` | +397.4 ps | 131,480 | 18,386.5 um2 | `make synth` step |
-| `lmf_mmu_top`, before the bound on the kill sweep's wait | +33.2 ps | 89,242 | 11,552.2 um2 | `make synth` step |
+| `lmf_mmu_top`, before the bound on the kill sweep's wait and the sweep's marks of written handles (4,096 flops) | +33.2 ps | 89,242 | 11,552.2 um2 | `make synth` step |
 | `lmf_rel_top` | +1,143.6 ps | 34,372 | 4,905.7 um2 | `make synth` step |
 | `lmf_key_top` | +353.7 ps | 138,668 | 19,870.8 um2 | `make synth` step |
 | `lmf_dma_top` (91 macros), before the store landing queue left its 41 macros | +237.4 ps | 192,823 | 28,215.4 um2 | `make synth` step |
@@ -266,20 +266,22 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   charges the victim's work up to the abort to the kill. A variant run outside the suite, with the
   victim halted at the abort point instead, gave 13,111 cycles with the fault against 13,222 halted.
   `top_contain_throughput` keeps the victim's whole job in its baseline and passes.
-- Micro-operations on limbs from 8 contexts do not reach 8 cycles per micro-operation of each
-  context. At 16 lanes the bind port takes one cycle for each micro-operation with nothing to bind
-  and one for each limb step, the binding rates of the interface specification, so each pass of 128
+- Micro-operations on limbs from 8 contexts do not reach 8 cycles per micro-operation of each context.
+  At 16 lanes the bind port takes one cycle for each micro-operation with nothing to bind and one for
+  each limb step, the binding rates of the interface specification, so each pass of 128
   micro-operations of `top_dispatch_mix_16` needs 131 bind cycles and the test fails (known failing)
-  at 8.18 cycles (3,144 cycles for 384, limit 3,080). At 256 lanes `top_dispatch_mix` fails at 64.26
+  at 8.18 cycles (3,144 cycles for 384, limit 3,080). At 256 lanes `top_dispatch_mix` fails at 64.50
   cycles. One-limb ADDs alone from 8 contexts left the arithmetic unit one ADD every 42 cycles, and
   MONOs alone left the permutation unit one every 19 (runs of the 256-lane build outside the suite,
-  with sequences that are not committed). Traces at 16 lanes show why: the permutation unit holds one
+  with sequences that are not committed, on the tree before the retire, sweep and ring changes).
+  Traces at 16 lanes show overhead per operation in both units: the permutation unit holds one
   operation and takes no other until its rows are written (50 cycles of overhead on a 64-row MONO),
   and the arithmetic unit's write stream asks for the next operation's destination translation only
-  after the current one completes (17 cycles on a 64-row ADD). The 256-lane intervals were not traced.
-  The release lane's step counts (a one-limb ADD over a mapped destination takes 3 bind and 4 release
-  steps) would limit the 256-lane mix to about 12.5 cycles even with those mended (worked from the
-  documents).
+  after the current one completes (17 cycles on a 64-row ADD). The 256-lane intervals were not traced,
+  and the 16-lane intervals do not add up to the 256-lane figures, so the cause at 256 lanes is
+  inferred, not shown. The release lane's step counts (a one-limb ADD over a mapped destination takes
+  3 bind and 4 release steps) would limit the 256-lane mix to about 12.5 cycles even with those mended
+  (worked from the documents).
 - The two lanes of the memory manager meet in one cycle in the directed cases of `dv/unit/mmu_lanes`
   (a source bind beside the retire that drops an older reference, a destination bind that replaces a
   version beside a reader's retire, a FREE beside its writer's commit, job releases and kills beside
