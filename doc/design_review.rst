@@ -11,7 +11,8 @@ requirements and the documents only. The rows marked R5 came from an independent
 given the requirements, the documents and the plans only: the memory manager's two lanes, kill
 acknowledges that wait for no other context, and the DMA tables and error counts under a kill. The rows marked R6 came
 from traces of the block's own tests and from an independent review of the changes they led to,
-given the requirements and the documents only. Where
+given the requirements and the documents only. The rows marked R7 came from a reading of the
+documents against the landed block. Where
 the covering test has not landed or fails, the row says so.
 
 .. list-table::
@@ -587,19 +588,37 @@ the covering test has not landed or fails, the row says so.
        slots free at once, a third context's fill takes the last 8 IDs and that context is aborted too,
        so every ID carries a dead burst and live key loads and fills wait for memory.
      - medium
-     - None yet. Listed in the known issues.
+     - The interface specification (Faults and abort) states that a faulted context's bursts on the
+       bus keep their AXI IDs and their places among their master's 32 until memory answers them.
+       Listed in the known issues.
      - Not tested.
    * - R6-8
      - A context's OK record waits for room in a full completion ring when the context is aborted. The
        documents say that a killed context starts no new record until its fault record is answered,
        which read literally puts the waiting OK record after the fault record or nowhere.
      - medium
-     - None yet. The records must stay in order, so the record already due is to be written first.
-       Listed in the known issues.
-     - Not tested.
+     - No design change. The interface specification's table of requests that meet gives the order: a
+       job whose JOB_END retires before the abort reaches the context completes with an OK record,
+       then the abort gives a fault record. The context manager's state machine keeps a record that is
+       due through a kill (read in the RTL, not run), and the architecture's ring paragraph says
+       that the due OK record is written first.
+     - No test of the suite. Listed in the known issues.
    * - R6-9
      - The interface specification gave a job release's record timing, worked from the RTL and true only
        with no other context's retires in the release lane.
      - low
-     - The figure is removed.
-     - None.
+     - The specification gives the time on an idle block, 24 + B to 26 + B cycles, B counting one
+       cycle or one per eight pages for each handle written other than by FREE, and says that other
+       contexts' retires stretch the sweep to one handle in five cycles.
+     - No test of the suite. Traces outside the suite at 16 lanes (N = 1,024, 2,048 and 4,096) and
+       64 lanes (N = 1,024). Listed in the known issues.
+   * - R7-1
+     - The expansion section said that 8 busy contexts can fill every cycle, while its binding rates
+       give one limb step per cycle, so 8 contexts with a stream of micro-operations on limbs
+       dispatch slower than one micro-operation per context every 8 cycles.
+     - low
+     - The sentence holds for micro-operations that bind and release in one step each (NOP, FENCE,
+       JOB_END, FREE of an unmapped handle), and streams with limbs go at the binding rates. No
+       requirement sets a dispatch rate.
+     - ``top_dispatch_rate`` (NOPs and FREEs of unmapped handles, 8.00 cycles). ``top_dispatch_mix_16``
+       and ``top_dispatch_mix`` still hold their mixes to 8 cycles and fail.

@@ -934,8 +934,15 @@ A job is the descriptors from a JOB_BEGIN to its JOB_END. A context runs one job
 4. The job's descriptors then flow to the expander until its JOB_END.
 5. When JOB_END retires, the context's handles are unmapped, its pages and reservation return to the
    free pool, and the completion record is written. The handles that the job wrote with operations
-   other than FREE are unmapped first. The job is complete when the record's write response has arrived. Only then
-   can the context's next JOB_BEGIN join the admission queue.
+   other than FREE are unmapped first, and the pages of their versions return to the pool up to
+   eight a cycle. On an idle block the record's write address is presented 24 + B to 26 + B cycles
+   after the JOB_END retires, where B adds, over those handles, the larger of 1 and P / 8 for a
+   version of P pages: B = H for H one-limb handles at N = 1,024 and 256 lanes, and 8 H at
+   N = 65,536. Pages that the job's FREEs and retires are still returning when the JOB_END retires
+   go first. Other contexts' retire steps go ahead of the sweep in the release lane, and a sweep
+   step goes after at most four of them, so a release lane full of such retires stretches the sweep
+   to one handle in five cycles. The job is complete when the record's write response has arrived.
+   Only then can the context's next JOB_BEGIN join the admission queue.
 
 On an idle block whose data memory answers every read in 20 cycles, the first read burst of a job's
 first LOAD is issued at most 300 cycles after its doorbell. This holds for the first doorbell after a
@@ -1087,7 +1094,9 @@ rings the doorbell for new work only after the clear.
 Steps 1 to 3 never wait for bursts on the bus, the context's own or another's. Only the record of
 step 4 waits, and only for the bursts of its own context. When several contexts fault together, the
 pages and reservation of each return within 5,000 cycles of its own fault, however long memory holds
-any of their bursts, and the other contexts keep their throughput.
+any of their bursts, and the other contexts keep their throughput. A faulted context's bursts on the
+bus keep their AXI IDs, and its data and key bursts their places among the 32 bursts of their
+master, until memory answers them.
 
 A fault reaches its context in the cycle after an ``ABORT`` write, and in the second cycle after any
 other fault is reported to the reliability unit (for a watchdog, the cycle in which the count
@@ -1829,7 +1838,9 @@ contexts that hold a command and, for a micro-operation, have window credit. An 
 cycle after the dispatch. A context has at most one operation between pick and dispatch, so the credit
 it showed at the pick still holds when the scoreboard takes the micro-operation. One context alone
 therefore dispatches one micro-operation of a sequence every 8 cycles, and 8 busy contexts can fill
-every cycle. Reading the header of a procedure command costs one such pass before its first entry.
+every cycle with micro-operations that bind and release in one step each (``NOP``, ``FENCE``,
+``JOB_END`` and ``FREE`` of an unmapped handle). Streams with limbs go at the binding rates below.
+Reading the header of a procedure command costs one such pass before its first entry.
 A context passes its next descriptor to the expander only once its previous command has left it, so
 a direct command takes 12 cycles from one descriptor of a context to the next.
 

@@ -937,15 +937,18 @@ and adding its sizes to ``args`` if they are not 16 lanes and 256 pages.
      - as ``top_dispatch_rate`` for 8 contexts, with a sequence whose pass of 128 micro-operations
        holds an ADD over a mapped destination, a FREE of a mapped handle, a MONO, 31 FREEs of
        unmapped handles and NOPs, held to 8 cycles per micro-operation of each context. The
+       binding rates of the expansion section give 131 bind steps a pass, 8.19 cycles. The
        arithmetic and permutation units are asked for half a row per cycle. A run of two passes is
-       stored and compared first.
+       stored and compared first. Fails at 8.18 as printed (known failing).
      - Verilator
    * - ``top_dispatch_mix``
      - 256, 2,048
      - the same at 256 lanes, where a limb is 4 rows, with a pass of 16: two ADDs (one over a mapped
        destination), a NEG, three MONOs, five FREEs of mapped handles and five NOPs. The arithmetic
        and permutation units are asked for three quarters of a row per cycle, and the memory
-       manager for 2.75 steps per cycle at the binding rates of the expansion section. Not run yet.
+       manager for 2.75 steps per cycle at the binding rates of the expansion section. At those rates
+       the release lane takes 25 steps a pass, 12.5 cycles per micro-operation of a context. Run
+       under ``make top-target`` on its own, where it fails at 64.50 cycles.
      - Verilator
    * - ``top_target_ntt``
      - 256, 2,048

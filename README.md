@@ -154,8 +154,8 @@ the requirements.
 | abort of the admission queue's head waiting for pages, abort to its record, and to the admission of the job behind it | 25 and 17 cycles | 5,000 | `make test` (`dv/top/top_abort_queue_head`) |
 | dispatch from 1, 2, 8 and 12 contexts of sequences of 255 NOPs, released together, cycles between one context's micro-operations | 8.00, 8.00, 8.00 and 12.00 | 8, 8, 8 and 12 | `make test` (`dv/top/top_dispatch_rate`) |
 | the same with FREEs of unmapped handles from 8 contexts | 8.00 cycles | 8 | `make test` (`dv/top/top_dispatch_rate`) |
-| a mix of one ADD over a mapped handle, one FREE of a mapped handle, one MONO, 31 FREEs of unmapped handles and NOPs in each pass of 128, from 8 contexts, 16 lanes, N = 1,024 | 8.18 cycles (fails, known) | 8 | `make test` (`dv/top/top_dispatch_mix_16`) |
-| a mix of 11 operations on limbs (ADD, NEG, MONO, FREE of mapped handles) and 5 NOPs in each pass of 16, from 8 contexts, 256 lanes, N = 1,024 | 64.50 cycles (fails) | 8 | `make top-target` (`dv/top/top_dispatch_mix`, run on its own) |
+| a mix of one ADD over a mapped handle, one FREE of a mapped handle, one MONO, 31 FREEs of unmapped handles and NOPs in each pass of 128, from 8 contexts, 16 lanes, N = 1,024 | 8.18 cycles as printed, 3,144 for 384 (fails the test's limit, known) | 8.19 by the binding rates of the interface specification (131 bind steps a pass); the test holds 8 | `make test` (`dv/top/top_dispatch_mix_16`) |
+| a mix of 11 operations on limbs (ADD, NEG, MONO, FREE of mapped handles) and 5 NOPs in each pass of 16, from 8 contexts, 256 lanes, N = 1,024 | 64.50 cycles (fails) | 12.5 by the binding rates (25 release steps a pass); the test holds 8 | `make top-target` (`dv/top/top_dispatch_mix`, run on its own) |
 | FAULT_COUNT[6] after a LOAD with two bursts answered SLVERR, FAULT_COUNT[7] after such a KEY_LOAD, and FAULT_COUNT[6] after an error on a held read of an aborted LOAD | 2, 2 and 1 | 2, 2 and 1 | `make test` (`dv/top/top_count_data_slverr`, `top_count_key_slverr`, `top_count_held_abort`) |
 | fault campaign through `lmf_top`: single-bit upsets on scratchpad read data and on arithmetic lanes during a mixed CKKS and TFHE stream, four runs | 2,000 upsets: all 1,098 scratchpad upsets corrected, 893 of 893 live lane upsets retried, 8 masked by the campaign's rules, 1 on an idle register, 0 silent | every scratchpad upset corrected, 99 % of lane upsets retried, 0 silent | `make test` (`dv/top/top_upset_campaign_1` to `_4`) |
 | programmable bootstrap of one LWE sample, N = 1,024, n = 16, doorbell to record | 512,317 cycles | none | `make test` (`dv/top/top_bootstrap_1024`) |
@@ -237,15 +237,20 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   would get their pages back after more than 5,000 cycles (worked from the documents, not run). Nine
   contexts with few written handles aborted together beside six busy ones have their pages back 408
   cycles after the last abort (`top_kill_nine_busy`).
-- A context whose OK record waits for room in a full completion ring when it is aborted: the
-  documents do not say whether that record is written before the fault record, and no test does it.
-- A killed operation's bursts held by memory keep their AXI IDs and credits until they return, and
-  later bursts on the same ID wait behind them. Dead bursts of abandoned twiddle fills likewise keep
-  their key master IDs and credits, so three abandoned 192-beat fills whose reads memory holds can
-  take all 32 IDs, and live key loads and table fills then wait for those reads (worked from the
-  documents, not run). A stopped operation that is not killed (an error response on one of its
-  bursts) keeps its table entry until its bursts drain. A completion record in flight at a kill is
-  kept, but no test puts one there.
+- No test of the suite holds the time from a JOB_END retire to its record's write address that the
+  interface specification (Jobs) gives. Its figures come from traces of a copy of this tree outside
+  the suite, at 16 lanes with N = 1,024, 2,048 and 4,096 (2, 4 and 8 cycles a written handle) and at
+  64 lanes with N = 1,024 (1 cycle a handle), 24 to 26 cycles on top. The 256-lane case was not run.
+- No test of the suite aborts a context whose OK record waits for room in a full completion ring
+  (the interface specification, Requests that meet, gives the OK record first, then the fault record).
+- A killed operation's bursts held by memory keep their AXI IDs and credits until they return, as
+  the interface specification (Faults and abort) states, and later bursts on the same ID wait behind
+  them, so the other contexts keep their throughput only while memory holds few such bursts. Dead
+  bursts of abandoned twiddle fills likewise keep their key master IDs and credits, so three
+  abandoned 192-beat fills whose reads memory holds can take all 32 IDs, and live key loads and
+  table fills then wait for those reads (worked from the documents, not run). A stopped operation
+  that is not killed (an error response on one of its bursts) keeps its table entry until its bursts
+  drain. A completion record in flight at a kill is kept, but no test puts one there.
 - Faulted contexts that wait for their kill keep their window credit. Not tested.
 - A fault reaches its context two cycles after its report, so a JOB_END that retires in those cycles
   (a job that ends exactly at its watchdog budget) still gets an OK record, followed by a fault record
@@ -266,22 +271,23 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   charges the victim's work up to the abort to the kill. A variant run outside the suite, with the
   victim halted at the abort point instead, gave 13,111 cycles with the fault against 13,222 halted.
   `top_contain_throughput` keeps the victim's whole job in its baseline and passes.
-- Micro-operations on limbs from 8 contexts do not reach 8 cycles per micro-operation of each context.
-  At 16 lanes the bind port takes one cycle for each micro-operation with nothing to bind and one for
-  each limb step, the binding rates of the interface specification, so each pass of 128
-  micro-operations of `top_dispatch_mix_16` needs 131 bind cycles and the test fails (known failing)
-  at 8.18 cycles (3,144 cycles for 384, limit 3,080). At 256 lanes `top_dispatch_mix` fails at 64.50
-  cycles. One-limb ADDs alone from 8 contexts left the arithmetic unit one ADD every 42 cycles, and
-  MONOs alone left the permutation unit one every 19 (runs of the 256-lane build outside the suite,
-  with sequences that are not committed, on the tree before the retire, sweep and ring changes).
-  Traces at 16 lanes show overhead per operation in both units: the permutation unit holds one
-  operation and takes no other until its rows are written (50 cycles of overhead on a 64-row MONO),
-  and the arithmetic unit's write stream asks for the next operation's destination translation only
-  after the current one completes (17 cycles on a 64-row ADD). The 256-lane intervals were not traced,
-  and the 16-lane intervals do not add up to the 256-lane figures, so the cause at 256 lanes is
-  inferred, not shown. The release lane's step counts (a one-limb ADD over a mapped destination takes
-  3 bind and 4 release steps) would limit the 256-lane mix to about 12.5 cycles even with those mended
-  (worked from the documents).
+- Micro-operations on limbs from 8 contexts: the interface specification (Expansion) gives 8 cycles
+  per micro-operation of each context only for micro-operations that bind and release in one step
+  each, and the binding rates for streams with limbs. `top_dispatch_mix_16` and `top_dispatch_mix`
+  still hold their mixes to 8 cycles and fail. At 16 lanes each pass of 128 micro-operations takes
+  131 bind steps, 8.19 cycles per micro-operation of a context at the binding rates, and
+  `top_dispatch_mix_16` measures that rate: 8.18 as printed (3,144 cycles for 384, 8.1875), over its
+  limit of 3,080 (known failing). At 256 lanes each pass of 16 takes 24 bind and 25 release steps,
+  12.5 cycles at the binding rates (worked from the interface specification), and `top_dispatch_mix`
+  measures 64.50, so the block misses its own rates there. One-limb ADDs alone from 8 contexts left
+  the arithmetic unit one ADD every 42 cycles, and MONOs alone left the permutation unit one every
+  19 (runs of the 256-lane build outside the suite, with sequences that are not committed, on the
+  tree before the retire, sweep and ring changes). Traces at 16 lanes show overhead per operation in
+  both units: the permutation unit holds one operation and takes no other until its rows are written
+  (50 cycles of overhead on a 64-row MONO), and the arithmetic unit's write stream asks for the next
+  operation's destination translation only after the current one completes (17 cycles on a 64-row
+  ADD). The 256-lane intervals were not traced, and the 16-lane intervals do not add up to the
+  256-lane figures, so the cause at 256 lanes is inferred, not shown.
 - The two lanes of the memory manager meet in one cycle in the directed cases of `dv/unit/mmu_lanes`
   (a source bind beside the retire that drops an older reference, a destination bind that replaces a
   version beside a reader's retire, a FREE beside its writer's commit, job releases and kills beside
