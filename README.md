@@ -175,7 +175,7 @@ the requirements.
 | protocol models: scoreboard and memory manager messages, their pipeline, the memory manager's four-stage control pipeline with the clean-context check and the reservation hold, the streamer's twiddle slots, this tree | 519,614, 835,128, 1,159,637 and 866,660 states, no error | no error | `make model` |
 | layout of `lmf_host_top` at 16 lanes, 2,500 ps | 1,436 cells, slow corner setup +1,262.2 ps and hold +22.8 ps, fast corner +1,361.4 ps and +1.8 ps, 0 router violations | no negative slack, 0 violations | `make pnr` |
 | netlists of `lmf_host_top` and `lmf_rel_top` in `lmf_top` | `top_ext_product_1024` passes, every control output known after a reset from X (host netlist of 1,032 cells, reliability unit netlist of 38,291 cells, this tree) | pass | `make netlist-sim` |
-| CI, `bash .ci/run` on a clean clone of this tree's RTL and tests, eight cores, not pinned, beside other jobs | 32 minutes (lint 166 s, test 1,230 s, coverage 6 s, elab 170 s, formal 147 s, mutants 191 s), 9,424 CPU s, `198 passed, 0 failed` | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
+| CI, `bash .ci/run` on a clean clone of this tree's RTL and tests, eight cores, not pinned, beside other jobs | 27 minutes (lint 135 s, test 1,038 s, coverage 4 s, elab 175 s, formal 110 s, mutants 168 s), 8,663 CPU s, `198 passed, 0 failed` | 60 minutes on two cores, ten minutes aimed at | `.ci/run` |
 
 `make synth` synthesizes bottom up, as a hierarchical chip flow does (`syn/synth_full.sh`, method in
 the synthesis note). Each module repeated per lane is synthesized flat once and timed, and its timing
@@ -399,14 +399,14 @@ Tests listed in `dv/known_failing.txt` run in `make test` and are reported as KN
   and a release lane. `make model` was not run on this tree.
 - The tests from a random initial state (`top_rand_init_*`, Verilator's `+verilator+rand+reset+2` on
   fixed seeds) cover reset, the registers and the mixed stream only.
-- `.ci/run` took 18,466 CPU s on this tree (14,741 of them in `make test`, against 7,416 on the tree
-  before), so on two cores it would take about 150 minutes, against the 60 that CI has there and the
+- `.ci/run` took 8,663 CPU s on this tree (7,004 of them in `make test`) and 27 minutes on eight
+  cores, so on two cores it would take at least 72 minutes, against the 60 that CI has there and the
   ten aimed at. It was not run on two cores. `top_bfv_mul_depth2_4096` alone simulates for about
   1,100 CPU s, close to the 20 minutes that a Verilator run had before the runner's limit for
-  top-level runs was raised to an hour. The FIFO and skid checkers now bound at the top add about 12 % to a top-level simulation
-  (`top_bfv_mul_limits_1024`: 169.9 against 151.8 CPU s built without them, on the same host at the
-  same time). The rest of the rise was not broken down. It was measured on a host loaded beside it,
-  and the coverage instrumentation still adds about 60 % to every top-level simulation.
+  top-level runs was raised to an hour. The FIFO and skid checkers bound at the top add about 12 %
+  to a top-level simulation (`top_bfv_mul_limits_1024`: 169.9 against 151.8 CPU s built without
+  them, on the same host at the same time). That was measured on a host loaded beside it, and the
+  coverage instrumentation still adds about 60 % to every top-level simulation.
 - The memory manager allocates about one page-list block every 4 cycles (about 2 pages per cycle),
   above what the units can fill but below one block per cycle.
 - The DMA load rate is held to 96 % of one beat per cycle rather than 97 %, because two cycles pass
