@@ -1856,12 +1856,12 @@ other context's fetches or records.
    * - completion record
      - write ID ``32 + c``
 
-The context manager never has two requests of one kind outstanding for a context. A descriptor
-fetch waits for the last beat of the previous one, a parameter fetch for the previous block, and a
-record for the response of the previous record. A context that is killed starts no new fetch
-until its fault record has been answered, and no new record other than an OK record already due
-at the kill, which is written first. The fault record waits for that record's response and for
-the context's bursts. An ID therefore carries at most one burst, and the port keeps one busy bit per ID.
+The context manager never has two requests of one kind outstanding for a context. A descriptor fetch
+waits for the last beat of the previous one, a parameter fetch for the previous block, and a record
+for the response of the previous record. A context that is killed starts no new fetch until its
+fault record has been answered, and no new record other than an OK record already due at the kill,
+which is written first. The fault record waits for that record's response and for the context's
+bursts. An ID therefore carries at most one burst, and the port keeps one busy bit per ID.
 
 The port takes one request at a time into a holding register. ``ring_req_ready`` is high whenever
 the register is empty, whatever other ring bursts are on the bus. A read of 1 to 16 beats becomes
